@@ -1,0 +1,119 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no
+part in it and who worked concrete cases through it. A second review of the
+plan followed. Each finding below is a case that broke the plan, with the
+change made and the test or run that covers it. The tests are named by their
+pytest file and cocotb test.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 2,048-point record followed back to back by two 256-point records
+       made the third record overwrite a bank still being read. Low output
+       ready did the same, and a ping-pong store idled the FFT.
+     - High
+     - One circular reorder store of 4,096 pair words with space reserved
+       at dispatch and freed as read. Wrap bins are latched when written, so
+       readout takes exactly N/2 cycles.
+     - ``top/test_records.py::test_big_then_small`` with and without
+       backpressure, the utilization test, and the reorder checker's
+       write-on-free-word assertion.
+   * - 16 aligned 2,048-point channels at 30.72 Msps. EDF legally served the
+       last one about 18,000 cycles after its last sample, but its ring had
+       room for only 8,192 cycles of new samples.
+     - High
+     - Space is taken granule by granule with rollback, record deadlines are
+       capped at the hold bound H = 36,864 cycles and rings are sized for
+       min(2T + 5 us, H). The input memory grew to 40,960 words.
+     - ``top/test_latency.py`` mixes with 16 x 2,048 points at 30.72 Msps
+       and 13 x 7.68 Msps with 3 x 122.88 Msps.
+   * - Three 256-point channels without prefix finishing just after a
+       4,096-point analysis pass started missed 2T + 5 us.
+     - High
+     - The doubled-size DFT is two N-point passes, the odd half with a
+       half-bin shift in the derotator. No job is longer than 1,024 cycles.
+     - ``top/test_latency.py`` with three 256-point channels at 122.88 Msps
+       and analysis jobs running, and ``units/fft/test_fft.py`` doubled-size
+       halves.
+   * - A channel resized or disabled during its odd-half pass had its
+       buffer freed at once and given to another channel, which the old pass
+       then overwrote.
+     - High
+     - On abort the pending job is cancelled, but the buffer stays owned
+       until the job in flight and the estimator are done.
+     - Retention checker (no write by a non-owner) and the scheduler's
+       formal ownership proof. The top-level abort test comes with
+       acquisition.
+   * - A write-back with two tracking records in flight at the old frequency
+       made the first estimate see nulls and drop lock.
+     - High
+     - Descriptors carry epoch and frequency. Estimates are referenced to
+       their own descriptor and dropped when stale.
+     - Epoch and frequency fields exist in every job. The test comes with
+       tracking.
+   * - 16-bit output bins could not reach 70 dB on sparse 2,048-point pilot
+       records.
+     - High
+     - 24-bit output bins with the block exponent from the frame's largest
+       magnitude.
+     - ``top/test_records.py`` SQNR checks on sparse, tone and full records
+       at every order and size.
+   * - Tag compare, alignment, add, overflow test and halving in one cycle
+       came to about 2.05 ns against 2.034 ns.
+     - Medium
+     - Operands are aligned in the register stage before the butterfly.
+     - ``make synth`` timing run (not run yet, see the known issues).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A channel whose equalizer withheld credits longer than E got three
+       credits back at once. Its three expired records then went ahead of a
+       conforming 256-point channel, which needed 5,482 cycles against 4,506.
+     - High
+     - A per-channel deadline floor: now plus E when credits return to a
+       waiting channel, then the previous effective deadline plus T for
+       each further record.
+     - ``top/test_isolation.py::test_credit_return_after_stall``
+   * - Silent channels whose pilots always ended just before a good
+       channel's took all four buffers every period, so the good channel
+       never acquired.
+     - High
+     - Skipped channels queue by age and a freed buffer is reserved for the
+       oldest, with a timeout.
+     - ``top/test_isolation.py::test_skipped_channel_gets_buffer``
+   * - A tracking symbol queued before a commit was measured with the new
+       pilot table.
+     - Medium
+     - Each symbol carries the configuration generation of its start mark,
+       and estimates of an older generation are dropped and counted.
+     - The generation travels in every job. The test comes with tracking.
+   * - A reset of the block alone lost the credits that the equalizer had
+       granted, and neither side could move again.
+     - High
+     - Reset voids all credits, and the host loads the equalizer's free
+       slot count through the per-channel CREDIT register.
+     - ``top/test_control.py`` reset in mid-traffic and credit load.
+   * - At Q = 2 the split-peak test rejected valid peaks, because a
+       doubled-size main lobe always spans two bins.
+     - Medium
+     - The split test applies at Q = 1 only.
+     - Rule in the specification. The test comes with acquisition.

@@ -1,0 +1,866 @@
+Masherbrum-CFO interface specification
+======================================
+
+Masherbrum-CFO takes one multiplexed sample stream carrying up to 16 OFDM
+channels, polices and frames each channel, removes each channel's carrier
+offset with its own NCO, transforms every symbol in one shared FFT, applies a
+Rife-Vincent class-I window in the frequency domain and sends one record of
+windowed bins per accepted symbol. This document gives everything that can be
+seen at the ports and registers. A testbench can be written from it alone.
+
+The block runs on one clock, ``clk``, at 491.52 MHz (period 2.034 ns), with
+one synchronous active-low reset, ``rst_n``. All rates below are in samples
+per ``clk`` cycle.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 16
+     - Channels (1 to 16). ``tdest`` stays 4 bits wide.
+   * - ``INPUT_WORDS``
+     - 40,960
+     - Input memory words of two samples, a multiple of 128.
+   * - ``NUM_RETENTION``
+     - 4
+     - Retention buffers (1 to 4).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - Sample input handshake. ``tready`` is high in every cycle out of reset
+       and low during reset.
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - Two complex samples, see `Input beats`_.
+   * - ``s_axis_tdest``
+     - in
+     - 4
+     - Channel.
+   * - ``s_axis_tuser``
+     - in
+     - 3
+     - Bit 0 start mark, bits 2:1 symbol type.
+   * - ``s_axis_credit_tvalid``, ``s_axis_credit_tready``
+     - in, out
+     - 1
+     - Credit return handshake. ``tready`` is high out of reset and low
+       during reset.
+   * - ``s_axis_credit_tdata``
+     - in
+     - 8
+     - Number of credits returned.
+   * - ``s_axis_credit_tdest``
+     - in
+     - 4
+     - Channel of the credits.
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - Record output handshake (AXI4-Stream rules).
+   * - ``m_axis_tdata``
+     - out
+     - 96
+     - Two windowed bins, see `Output records`_.
+   * - ``m_axis_tdest``
+     - out
+     - 4
+     - Channel.
+   * - ``m_axis_tuser``
+     - out
+     - 26
+     - Symbol number, symbol type and block exponent.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a record.
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data. ``awprot`` and
+       ``arprot`` are ignored. No ready is asserted during reset.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``IRQ_STATUS``.
+
+Input beats
+-----------
+
+A beat carries two consecutive samples of one channel. Sample 0, the earlier
+one, is in bits 31:0 and sample 1 in bits 63:32. Within a sample, I is in the
+low 16 bits and Q in the high 16 bits, both two's complement.
+
+``tuser[0]`` marks the first beat of a symbol, which is the first beat of its
+cyclic prefix. ``tuser[2:1]`` gives the symbol type on that beat and is
+ignored on other beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Symbol
+   * - 0
+     - Data symbol
+   * - 1
+     - Acquisition pilot
+   * - 2
+     - Tracking symbol (data with tracking pilots)
+   * - 3
+     - Reserved, the symbol is discarded
+
+A symbol of a channel with size N and prefix CP (both in samples, CP even)
+consists of CP/2 prefix beats followed by N/2 useful beats. Prefix beats are
+dropped. The symbol is complete when its N/2 useful beats have been accepted.
+
+Every beat is accepted. The block never uses ``tready`` to push back, so one
+overdriving channel cannot stall the others on the shared stream.
+
+Policing
+~~~~~~~~
+
+Each channel has a token bucket counted in samples with 16 fraction bits. In
+every cycle in which the channel is enabled, its bucket gains RATE/65,536
+tokens, up to DEPTH. The bucket is full when the channel is enabled. A beat
+needs at least two tokens. If they are there, the beat pays two and goes on
+to framing, otherwise it is dropped. So a channel that sends no faster than
+RATE, with bursts of at most DEPTH samples, never loses a beat.
+
+Sample counting
+~~~~~~~~~~~~~~~
+
+Each enabled channel counts its samples, two for every beat with its
+``tdest``, whatever happens to the beat afterwards. The count at a start mark
+(before that beat) is the symbol's start count. The derotator uses the
+distance between start counts to keep the phase continuous, so gaps between
+symbols in which the channel sends no beats do not advance the phase.
+
+Errors at the input
+~~~~~~~~~~~~~~~~~~~
+
+Each case below is counted in a per-channel counter (see `Counters`_). The
+counters of a channel whose ``tdest`` is at or above ``NUM_CHANNELS`` are not
+kept, so such beats are lost without a count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Counter
+   * - Beat for a disabled channel
+     - Dropped
+     - DROP_DISABLED
+   * - Beat of an enabled channel outside any symbol (before its first start
+       mark, after a completed symbol, or after a discarded one)
+     - Dropped
+     - DROP_IDLE
+   * - Beat without two tokens
+     - Dropped. If it belongs to a symbol, the symbol is discarded and
+       counted once.
+     - DROP_POLICED, DISCARD_POLICED
+   * - Start mark before the previous symbol is complete
+     - Previous symbol discarded, new symbol starts
+     - DISCARD_SHORT
+   * - Start mark with the reserved type
+     - Symbol discarded, its beats dropped
+     - DISCARD_RESERVED
+   * - Ring full while a symbol is written, or the channel's job queue full
+       when it completes
+     - Symbol discarded, its space returned
+     - DISCARD_OVERRUN
+
+A discarded symbol leaves no record, takes no symbol number and uses no
+memory. Beats after a discard count as DROP_IDLE until the next start mark
+(beats dropped by policing count as DROP_POLICED instead). Accepted symbols
+count SYMBOL_ACCEPTED.
+
+Symbols and jobs
+----------------
+
+Every accepted symbol becomes one record job. Its descriptor holds the
+parameters that were active at its start mark (size, prefix, window order,
+configuration generation), its start count, its symbol number, its measured
+period and its deadline. No later change of the channel's configuration
+changes a job that was already accepted.
+
+The symbol number is a 16-bit per-channel count of accepted symbols. It is 0
+for the first symbol accepted after the channel is enabled and wraps.
+
+The measured period T is the number of cycles from the start-mark beat to
+the last useful beat of the symbol. The deadline is the cycle of the last
+useful beat plus E, with E = min(2T + 2,458, H) and H = 36,864 cycles. The
+term 2,458 cycles is 5 us. Deadlines are kept modulo 2^24 and compared as
+signed 24-bit differences.
+
+Each accepted symbol is normalized for the FFT. Its peak is the largest
+value of |I| and |Q| over its N useful samples. Its shift is
+s = 15 - msb(peak), limited to 0..15 (15 for a zero peak), where msb is the
+index of the highest set bit. The shift enters the record's block exponent,
+so it is invisible in the output except through rounding.
+
+Derotation
+~~~~~~~~~~
+
+Each channel has an NCO with a 32-bit frequency f in cycles per sample times
+2^32, so one subcarrier spacing is 2^32/N. The host-tuned frequency is
+written to NCO_FREQUENCY. A written frequency becomes pending and is taken
+by the channel's next record job to start processing (which is the oldest
+accepted symbol that has not yet been processed).
+
+The phase is kept at start marks. For record job j with start count C_j, the
+phase at its start mark is
+
+   phi_j = phi_(j-1) + f_(j-1) (C_j - C_(j-1))  (mod 2^32)
+
+where f_(j-1) is the previous job's frequency. The first job after the
+channel is enabled has phi = 0. Job j takes the pending frequency if there is
+one (f_j), else keeps f_(j-1). Useful sample n (n = 0 to N-1), which is sample
+CP + n after the start mark, is multiplied by
+
+   exp(-j 2 pi (phi_j + f_j (CP + n)) / 2^32).
+
+The phase and frequency arithmetic is exact modulo 2^32. The sine and cosine
+values carry an error at least 80 dB below the signal.
+
+Output records
+--------------
+
+A record carries the N-point DFT of the derotated useful samples, weighted
+by the channel's window, as N/2 beats. Beat k carries bins 2k and 2k+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of ``tdata``
+     - Content
+   * - 23:0
+     - I of bin 2k
+   * - 47:24
+     - Q of bin 2k
+   * - 71:48
+     - I of bin 2k+1
+   * - 95:72
+     - Q of bin 2k+1
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of ``tuser``
+     - Content
+   * - 15:0
+     - Symbol number
+   * - 17:16
+     - Symbol type
+   * - 25:18
+     - Block exponent e, signed
+
+``tdest`` is the channel. ``tuser`` and ``tdest`` are constant over a record
+and ``tlast`` is set on beat N/2 - 1. With x[n] the derotated useful samples
+in input LSBs and w[n] the window, bin k times 2^e equals
+
+   Y(k) = sum over n of x[n] w[n] exp(-j 2 pi n k / N)
+
+to at least 70 dB SQNR over the record (the error energy of all bins against
+the energy of Y). The window of order M (0 to 4, chosen per channel) is the
+Rife-Vincent class-I window
+
+   w[n] = sum for m = 0..M of (-1)^m a_m cos(2 pi m n / N),
+   a_0 = 1, a_m = 2 C(2M, M-m) / C(2M, M) for m >= 1,
+
+so order 0 is rectangular and order 1 is the Hanning window scaled to a peak
+of 2. The block forms it in the frequency domain as
+Y(k) = sum for m = -M..M of c_m X(k+m), with c_0 = 1 and
+c_(+-m) = (-1)^m a_m / 2, indices taken modulo N (the cyclic-shift identity).
+
+The block exponent is chosen per record so that the largest |I| or |Q| of the
+unwindowed bins X(k) divided by 2^e lies in [2^20, 2^21). The windowed bins
+then fit in 24 bits for every order, because the sum of |c_m| is below 4. A
+record whose bins are all zero carries e = -20 - s, with s the symbol's
+shift.
+
+Records of one channel leave in the order of their symbols. Records of
+different channels may interleave only at record boundaries, because the
+output sends one record at a time.
+
+Credits
+-------
+
+The downstream equalizer returns credits on ``s_axis_credit``. A transfer
+adds ``tdata`` credits to the channel given by ``tdest``. A credit is room
+for one record. A record job is started only when its channel has a credit,
+and starting it takes one. The count is 8 bits and saturates at 255, and a
+transfer that would overflow it counts CREDIT_OVERFLOW. Transfers for a
+channel at or above ``NUM_CHANNELS`` are accepted and ignored.
+
+A reset voids every credit and every record that had not fully left. The
+host then writes the equalizer's free slot count of each channel into its
+CREDIT register before the channel is enabled (second-review case 4). A
+CREDIT write and a credit transfer for the same channel in the same cycle
+give the written count plus the transfer.
+
+Configuration
+-------------
+
+The host writes a channel's shadow registers and its shadow pilot table,
+then writes COMMIT. The commit is checked at once (within 64 cycles, while
+STATUS.CHECKING is set). A rejected commit leaves everything active as it
+was, and its reason is in STATUS.REASON.
+
+An accepted commit takes effect (is applied):
+
+* at once, if the channel is disabled now or if the commit disables it;
+* otherwise at the channel's next start mark of an acquisition pilot or a
+  tracking symbol that arrives in a later cycle than the one in which the
+  commit was accepted. That symbol is the first one processed with the new
+  configuration. STATUS.PENDING is set meanwhile.
+
+A commit that lands in the same cycle as such a start mark therefore takes
+effect at the following one. A channel in host-tuned mode that never sends a
+pilot or tracking symbol keeps its pending commit until the host disables it.
+A disabling commit cancels a pending commit of the channel.
+
+Applying a commit raises the channel's configuration generation, copies the
+shadow pilot table into the active table (the table as it is at apply, not
+at commit), and raises the channel's epoch if MODE changed or the channel was
+enabled. Enabling a channel fills its token bucket, restarts its symbol
+numbers at 0 and its phase at 0.
+
+Jobs already accepted keep their parameters. A disabled channel's accepted
+symbols are still processed and sent.
+
+Commit checks
+~~~~~~~~~~~~~
+
+The first failing check gives the reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Code
+     - Check
+   * - RANGE
+     - 1
+     - ORDER <= 4, CP even and at most N/4, RATE from 1,024 to 16,384
+       (7.68 to 122.88 Msps), DEPTH >= 2, P <= 32, D <= 31, tracking pilot
+       count <= 16, LOCK_COUNT >= 1, LOSS_COUNT >= 1, the first P acquisition
+       positions below N, the used tracking positions below N and strictly
+       increasing.
+   * - PENDING
+     - 4
+     - A previous accepted commit of the channel is still pending.
+   * - RATE
+     - 2
+     - The RATE of every other enabled channel (its pending commit if any,
+       else its active configuration) plus this RATE exceeds 65,536.
+   * - DRAINING
+     - 5
+     - A new ring is needed and the channel's previous old ring still drains.
+   * - MEMORY
+     - 3
+     - A new ring is needed and it needs more granules than are free.
+
+A commit with ENABLE = 0 skips every check and is always accepted.
+
+Input memory and rings
+~~~~~~~~~~~~~~~~~~~~~~
+
+The input memory has ``INPUT_WORDS`` words of two samples, taken in granules
+of 128 words (320 granules by default). Each enabled channel owns a ring of G
+granules, with
+
+   S = N + min(2 (N + CP) + ceil(RATE x 2,458 / 65,536), ceil(RATE x 36,864 / 65,536))
+
+   G = ceil(S / 256).
+
+S is the symbol itself plus the samples that arrive within E of its last
+sample, because rate x (2T + 5 us) = 2 (N + CP) + rate x 2,458 cycles. A new
+ring is needed when a commit enables a disabled channel or changes G. It is
+taken from the free granules at the commit and used from the apply on. The
+old ring drains: it keeps its granules until its last accepted symbol has
+been read, and then returns them (STATUS.DRAINING meanwhile). Both rings
+count against the free granules until then.
+
+A symbol takes space granule by granule as it is written. If it would need a
+granule that still holds unread data, it is discarded as an overrun and its
+space returned, so an overrun costs only the channel that caused it.
+
+Scheduling and latency
+----------------------
+
+The FFT serves one job at a time and takes two samples per cycle, so a job of
+N points occupies it for N/2 cycles. Jobs are never preempted.
+
+Candidates are each channel's oldest accepted record job and each retention
+buffer's pending analysis job. A record job is eligible when its channel has
+a credit and the output reorder store has room for its N/2 words. An
+analysis job is always eligible. The eligible job with the earliest
+deadline is started, with ties going to the lower channel, then the lower
+buffer. An analysis job's deadline is the cycle it became ready plus 65,536.
+
+A channel whose equalizer withheld credits must not push its backlog ahead
+of other channels when the credits come back (second-review case 1). So a
+record's effective deadline is the later of its own deadline and the
+channel's floor. The floor is set to the current cycle plus E when the
+channel's credit count leaves zero while its oldest record waits, and after
+every record of the channel is started, it is raised to that record's
+effective deadline plus T.
+
+Hold bound and schedulability
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The admitted load is at most one sample per cycle in total, and the FFT
+serves two, so records load it at most to one half. Let B = 1,024 cycles be
+the longest job, which can block any other once started. In any window of t
+cycles that ends at a deadline, the records whose deadlines fall into the
+window arrived in it, except at most one per channel that arrived before it
+and was capped at H. Their work is at most t/2 plus one record per channel,
+so with 16 channels of 2,048 points it is at most t/2 + 16 x 1,024 cycles.
+EDF meets every deadline when B + t/2 + 16,384 <= t for the smallest
+deadline window t = H, which needs H >= 34,816. We use H = 36,864, which
+leaves 2,048 cycles for the FFT pipeline and the output. Analysis jobs have a
+slack of 65,536 > H, so they never take a record's place in such a window,
+but they can be the blocking job.
+
+Latency target
+~~~~~~~~~~~~~~
+
+Every record of a conforming channel leaves (its ``tlast`` handshake)
+within 2T + 5 us of its symbol's last sample, provided its credits are
+returned in time. The worst case is a 256-point channel at 122.88 Msps with
+no prefix, whose budget is 4,506 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - Ingress to ready
+     - 10
+   * - Blocking by a 1,024-cycle job that just started
+     - 1,024
+   * - Inherited FFT latency behind a 2,048-point job
+     - 1,100
+   * - Own FFT input
+     - 128
+   * - Reorder readout, combiner and output
+     - 150
+   * - Total with no competitor
+     - 2,412
+   * - Each competitor with an earlier deadline
+     - 128
+
+Retention buffers and analysis jobs
+-----------------------------------
+
+There are ``NUM_RETENTION`` retention buffers of 2,048 words of two samples
+or two bins. When an acquisition pilot of a channel in automatic mode that
+is still acquiring and owns no buffer is started, the lowest free buffer is
+granted to that channel and the pilot's derotated samples are copied into
+it, while the pilot is also processed as a record. If no buffer is free, the
+attempt is skipped and counted (ACQ_SKIPPED), and the record is sent as
+usual.
+
+A skipped channel is queued by age. A buffer that is freed while the queue
+is not empty is reserved for the oldest queued channel, which takes it at its
+next acquisition pilot (second-review case 2). The reservation ends when the
+channel takes the buffer, leaves acquisition, is disabled, or after
+RESERVE_TIMEOUT x 1,024 cycles, and the buffer then goes to the next queued
+channel or back to the free buffers.
+
+With the copy complete, the buffer's analysis job (Q = 1) is ready: the
+plain N-point DFT of the stored samples, written into the buffer's upper
+half. A second analysis job, the odd half of the doubled-size DFT, can follow
+on request of the acquisition. It transforms x[n] exp(-j pi n / N) and writes
+the result over the samples. Together the two halves are exactly the 2N-point
+DFT of the zero-padded symbol: bin 2k of it is X(k) and bin 2k+1 is the odd
+pass's bin k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer words
+     - After the copy
+     - After the Q = 1 pass
+     - After the odd pass
+   * - 0 to N/2 - 1
+     - samples
+     - samples
+     - odd bins 2k+1 of the 2N-point DFT
+   * - N/2 to N - 1
+     - 
+     - bins X(k)
+     - even bins 2k of the 2N-point DFT
+
+A buffer is owned by at most one channel and a channel owns at most one
+buffer. An acquisition ends when it is written back, fails, or is aborted by
+a commit applied to the channel, by disabling it, or by a reset. On abort a
+pending analysis job is cancelled (ACQ_ABORTED), but the buffer stays owned
+until its job in flight has written its last word and the estimator has
+finished reading it.
+
+Acquisition and tracking
+------------------------
+
+This section fixes the registers and rules that the acquisition and
+tracking units use. The coarse search, the fine estimator and the loop are
+not built yet (see the known issues). Until they are, a completed Q = 1
+pass ends the attempt and frees the buffer, and the channel stays in
+STATE = acquiring.
+
+A channel in automatic mode starts in the acquiring state. After a
+successful acquisition its NCO receives the estimated offset as a pending
+frequency, its epoch is raised and it enters tracking. It is locked after
+LOCK_COUNT consecutive tracking errors below SMALL, and loses lock after
+LOSS_COUNT errors above LARGE, a pilot magnitude under FLOOR, or a
+neighbor bin above its pilot bin. Loss of lock counts LOCK_LOSS, sets
+EVENT.LOCK_LOST and returns the channel to acquiring.
+
+Every job carries the channel's epoch and configuration generation. A
+tracking estimate from a job of an older epoch is dropped and counts
+STALE_EPOCH. One from a job of an older generation (queued before a commit
+was applied) is dropped and counts STALE_GENERATION (second-review case 3).
+
+The coarse search correlates bin magnitudes with the active acquisition
+pilot positions over shifts of -Q D to Q D. A peak under the detection
+threshold counts ACQ_NO_PILOT. A neighbor above the split threshold times
+the peak requests the odd pass at Q = 1. At Q = 2 the split test is not
+applied and any peak above the detection threshold goes to the fine
+estimator, because the main lobe of a doubled-size DFT always spans two bins
+(second-review case 5).
+
+Registers
+---------
+
+Addresses are byte addresses. Accesses are 32 bits wide and word aligned,
+and address bits 1:0 are ignored. An access to an address that is not listed
+(including the blocks of channels at or above ``NUM_CHANNELS``) gets SLVERR
+and has no side effect. A write to a read-only register is ignored with
+OKAY. Write strobes select the bytes written in RW registers, and a RW1C or
+command bit acts only when its byte strobe is set. Reset values are 0 unless
+given.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4D434601
+   * - 0x0004
+     - PARAMS
+     - RO
+     - [7:0] NUM_CHANNELS, [11:8] NUM_RETENTION, [25:16] granules
+   * - 0x0008
+     - CONTROL
+     - WO
+     - [0] COUNTER_CLEAR clears every event counter, [1] PERF_CLEAR clears
+       PERF_READY and PERF_BUSY. A clear wins over a count in the same cycle.
+   * - 0x000C
+     - IRQ_ENABLE
+     - RW
+     - [6:0] one enable per EVENT bit
+   * - 0x0010
+     - IRQ_STATUS
+     - RO
+     - [c] set when channel c has an EVENT bit set whose enable is set
+   * - 0x0014
+     - FREE_GRANULES
+     - RO
+     - [9:0] free granules
+   * - 0x0018
+     - TOTAL_RATE
+     - RO
+     - [16:0] committed RATE of the enabled channels (pending if any, else
+       active)
+   * - 0x001C
+     - RESERVE_TIMEOUT
+     - RW
+     - [15:0] buffer reservation timeout in units of 1,024 cycles, reset
+       0x1000
+   * - 0x0020
+     - PERF_READY
+     - RO
+     - Cycles in which a job was eligible or the FFT took an input word
+   * - 0x0024
+     - PERF_BUSY
+     - RO
+     - Cycles in which the FFT took an input word
+
+The performance counters wrap at 2^32. The FFT utilization is
+PERF_BUSY / PERF_READY.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel c has a block at 0x1000 + 0x100 c. The first ten registers are the
+shadow configuration (RW). Hardware uses them only after a commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - CONFIG
+     - [0] ENABLE, [1] MODE (0 host-tuned, 1 automatic), [3:2] SIZE
+       (N = 256 << SIZE), [6:4] ORDER
+   * - 0x04
+     - PREFIX
+     - [9:0] CP in samples
+   * - 0x08
+     - RATE
+     - [15:0] samples per cycle, unsigned 0.16
+   * - 0x0C
+     - DEPTH
+     - [15:0] bucket depth in samples
+   * - 0x10
+     - ACQ_CONFIG
+     - [5:0] acquisition pilot count P, [12:8] range D in spacings
+   * - 0x14
+     - ACQ_THRESHOLD
+     - [15:0] detection threshold, [31:16] split threshold (unsigned 0.16
+       of the peak)
+   * - 0x18
+     - TRACK_CONFIG
+     - [4:0] tracking pilot count, [11:8] LOCK_COUNT, [15:12] LOSS_COUNT
+   * - 0x1C
+     - TRACK_GAINS
+     - [15:0] KP, [31:16] KI, unsigned 0.16
+   * - 0x20
+     - TRACK_LIMITS
+     - [15:0] SMALL, [31:16] LARGE, spacings in unsigned 0.16
+   * - 0x24
+     - TRACK_FLOOR
+     - [15:0] pilot magnitude floor
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x28
+     - COMMIT
+     - WO
+     - [0] write 1 to commit. Ignored while CHECKING.
+   * - 0x2C
+     - STATUS
+     - RO
+     - [0] PENDING, [1] CHECKING, [4:2] REASON of the last commit (0 when
+       accepted), [5] DRAINING, [7:6] STATE (0 host-tuned, 1 acquiring,
+       2 tracking, 3 locked), [8] ENABLED
+   * - 0x30
+     - NCO_FREQUENCY
+     - RW
+     - [31:0] host-tuned frequency. A write makes it pending. Reads return
+       the last value written.
+   * - 0x34
+     - NCO_CURRENT
+     - RO
+     - [31:0] frequency in use
+   * - 0x38
+     - CREDIT
+     - RW
+     - [7:0] a write loads the credit count, a read returns it
+   * - 0x3C
+     - EVENT
+     - RW1C
+     - [0] COMMIT_ACCEPTED, [1] COMMIT_REJECTED, [2] ACQ_DONE,
+       [3] ACQ_FAILED, [4] LOCKED, [5] LOCK_LOST, [6] ERROR. A set by
+       hardware wins over a clear in the same cycle.
+   * - 0x40
+     - ACTIVE_CONFIG
+     - RO
+     - CONFIG as applied
+   * - 0x44
+     - ACTIVE_PREFIX
+     - RO
+     - PREFIX as applied
+   * - 0x48
+     - ACTIVE_RATE
+     - RO
+     - RATE as applied
+   * - 0x4C
+     - RING
+     - RO
+     - [8:0] granules of the active ring
+   * - 0x60 + 4 i
+     - RESULT i (i = 0 to 7)
+     - RO
+     - Acquisition and tracking results (see below)
+   * - 0x80 + 4 k
+     - COUNTER k (k = 0 to 17)
+     - RO
+     - [15:0] event counter k, saturating
+
+The ERROR event is set whenever one of the channel's error counters counts,
+which is every counter except SYMBOL_ACCEPTED, RECORD_SENT and ACQ_SUCCESS.
+ACQ_DONE follows ACQ_SUCCESS, ACQ_FAILED follows ACQ_NO_PILOT and ACQ_SPLIT,
+LOCKED follows the entry into the locked state and LOCK_LOST follows
+LOCK_LOSS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Content
+   * - 0
+     - Total acquired offset in cycles per sample times 2^32 (the value
+       added to the NCO frequency)
+   * - 1
+     - [7:0] integer offset d (signed), [15:8] Q, [31:16] fractional offset
+       in spacings, signed 0.15
+   * - 2
+     - Last tracking error in spacings, signed 0.31
+   * - 3 to 7
+     - Reserved, read 0
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Name
+     - Counts
+   * - 0
+     - DROP_DISABLED
+     - beats for a disabled channel
+   * - 1
+     - DROP_IDLE
+     - beats outside a symbol
+   * - 2
+     - DROP_POLICED
+     - beats without tokens
+   * - 3
+     - DISCARD_POLICED
+     - symbols that lost a beat to policing
+   * - 4
+     - DISCARD_SHORT
+     - symbols cut short by a start mark
+   * - 5
+     - DISCARD_RESERVED
+     - symbols of the reserved type
+   * - 6
+     - DISCARD_OVERRUN
+     - symbols lost to a full ring or job queue
+   * - 7
+     - SYMBOL_ACCEPTED
+     - accepted symbols
+   * - 8
+     - RECORD_SENT
+     - records sent
+   * - 9
+     - CREDIT_OVERFLOW
+     - credit transfers that saturated
+   * - 10
+     - ACQ_SKIPPED
+     - acquisition attempts without a free buffer
+   * - 11
+     - ACQ_SUCCESS
+     - acquisitions written back
+   * - 12
+     - ACQ_NO_PILOT
+     - attempts with no peak over the threshold
+   * - 13
+     - ACQ_SPLIT
+     - attempts that failed on a split peak
+   * - 14
+     - ACQ_ABORTED
+     - attempts aborted by a commit or disable
+   * - 15
+     - STALE_EPOCH
+     - tracking estimates of an older epoch
+   * - 16
+     - STALE_GENERATION
+     - tracking estimates of an older configuration generation
+   * - 17
+     - LOCK_LOSS
+     - losses of lock
+
+Pilot tables
+~~~~~~~~~~~~
+
+Channel c's shadow pilot table is at 0x2000 + 0x100 c. Entries 0 to 31, at
+offsets 0x00 + 4 i, are acquisition pilot positions, and entries 0 to 15 at
+offsets 0x80 + 4 i are tracking pilot positions. Each is a bin index in bits
+11:0. The active table is not visible to the host.
+
+Concurrent access
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Host CREDIT write and a credit transfer, same channel, same cycle
+     - Count = written value plus the transfer, saturating
+   * - Host EVENT clear and a hardware set of the same bit
+     - The bit stays set
+   * - COUNTER_CLEAR and a count of the same counter
+     - The counter reads 0
+   * - COMMIT accepted in the cycle of a pilot start mark
+     - Applied at the next pilot start mark
+   * - COMMIT written while CHECKING
+     - Ignored
+   * - Host pilot table write between commit and apply
+     - The applied table holds the written value
+   * - NCO_FREQUENCY written twice before the next record job
+     - The later value is taken
+   * - Two channels' commits
+     - Checked one after the other, in the order of their COMMIT writes
+   * - Two record jobs with equal effective deadlines
+     - The lower channel goes first
+   * - Host AXI4-Lite read and write in the same cycle
+     - Independent, the order between them is free
+
+Reset
+-----
+
+There is one clock domain and one reset, and a reset acts on the whole
+block. While ``rst_n`` is low, ``s_axis_tready``, ``s_axis_credit_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low and
+``m_axis_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
+After reset every register holds its reset value, every channel is disabled,
+every credit, accepted symbol, record in flight and partial output record is
+gone, and all counters are 0. A record cut by a reset is not completed, so
+the equalizer must drop a record that did not reach ``tlast``. In the first
+cycle after ``rst_n`` rises every port accepts a transfer.
