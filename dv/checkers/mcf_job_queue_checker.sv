@@ -1,0 +1,49 @@
+// Assertions of the per-channel descriptor queues
+module mcf_job_queue_checker #(
+    parameter NUM_CHANNELS = 16,
+    parameter WIDTH        = 151
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    push_valid,
+    input logic [             3:0] push_channel,
+    input logic                    pop_valid,
+    input logic [             3:0] pop_channel,
+    input logic [NUM_CHANNELS-1:0] head_valid,
+    input logic [NUM_CHANNELS-1:0] queue_full,
+    input logic                    refill_valid,
+    input logic [             3:0] refill_channel
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !queue_full[push_channel])
+  else $error("push into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid[pop_channel])
+  else $error("pop of an empty head");
+
+  // A popped head with entries behind it returns in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) refill_valid |=> head_valid[$past(
+      refill_channel
+  )])
+  else $error("head refill lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n) refill_valid |-> !head_valid[refill_channel])
+  else $error("refill over a valid head");
+
+endmodule
+
+bind mcf_job_queue mcf_job_queue_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .WIDTH       (WIDTH)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .push_valid    (push_valid),
+    .push_channel  (push_channel),
+    .pop_valid     (pop_valid),
+    .pop_channel   (pop_channel),
+    .head_valid    (head_valid),
+    .queue_full    (queue_full),
+    .refill_valid  (refill_valid_reg),
+    .refill_channel(refill_channel_reg)
+);

@@ -1,0 +1,80 @@
+// Assertions of retention buffer ownership and the skip queue
+module mcf_retention_owner_checker #(
+    parameter NUM_CHANNELS  = 16,
+    parameter NUM_RETENTION = 4
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       grant_request_valid,
+    input logic [                3:0] grant_request_channel,
+    input logic                       grant_valid,
+    input logic [                1:0] grant_buffer,
+    input logic                       analysis_dispatch_valid,
+    input logic [                1:0] analysis_dispatch_buffer,
+    input logic [  NUM_RETENTION-1:0] pending,
+    input logic [  NUM_RETENTION-1:0] retention_owned,
+    input logic [NUM_RETENTION*4-1:0] retention_owner,
+    input logic [  NUM_RETENTION-1:0] estimator_busy,
+    input logic                       buffer_release_valid,
+    input logic [                1:0] buffer_release_buffer,
+    input logic                       acq_skipped_valid,
+    input logic                       acq_aborted_valid
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant_request_valid)
+  else $error("grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !retention_owned[grant_buffer])
+  else $error("grant of an owned buffer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> retention_owned[$past(
+      grant_buffer
+  )] && (retention_owner[$past(
+      grant_buffer
+  )*4+:4] == $past(
+      grant_request_channel
+  )))
+  else $error("granted buffer not owned by the requester");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      analysis_dispatch_valid |-> pending[analysis_dispatch_buffer])
+  else $error("analysis dispatch without a pending pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> !acq_skipped_valid)
+  else $error("grant and skip for one request");
+
+  // A buffer leaves its owner only by a release or with the estimator idle
+  for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_buffer
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retention_owned[buffer] ##1 !retention_owned[buffer] |->
+        $past(
+        buffer_release_valid && (buffer_release_buffer == buffer)
+    ) || !$past(
+        estimator_busy[buffer]
+    ))
+    else $error("buffer freed while the estimator reads it");
+  end
+
+endmodule
+
+bind mcf_retention_owner mcf_retention_owner_checker #(
+    .NUM_CHANNELS (NUM_CHANNELS),
+    .NUM_RETENTION(NUM_RETENTION)
+) u_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .grant_request_valid     (grant_request_valid),
+    .grant_request_channel   (grant_request_channel),
+    .grant_valid             (grant_valid),
+    .grant_buffer            (grant_buffer),
+    .analysis_dispatch_valid (analysis_dispatch_valid),
+    .analysis_dispatch_buffer(analysis_dispatch_buffer),
+    .pending                 (pending),
+    .retention_owned         (retention_owned),
+    .retention_owner         (retention_owner),
+    .estimator_busy          (estimator_busy),
+    .buffer_release_valid    (buffer_release_valid),
+    .buffer_release_buffer   (buffer_release_buffer),
+    .acq_skipped_valid       (acq_skipped_valid),
+    .acq_aborted_valid       (acq_aborted_valid)
+);

@@ -1,0 +1,279 @@
+// Assertions of the scheduler: ownership, job accounting, bounds and feed
+module mcf_scheduler_checker #(
+    parameter NUM_CHANNELS   = 16,
+    parameter NUM_RETENTION  = 4,
+    parameter LEVELS         = 5,
+    parameter MIN_HALF_WORDS = 128,
+    parameter REORDER_WORDS  = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       symbol_valid,
+    input logic [              150:0] symbol_descriptor,
+    input logic [   NUM_CHANNELS-1:0] queue_full,
+    input logic [ NUM_CHANNELS*8-1:0] credit_count,
+    input logic                       memory_read_valid,
+    input logic                       retention_read_valid,
+    input logic [                1:0] retention_read_buffer,
+    input logic                       feed_valid,
+    input logic                       feed_first,
+    input logic                       feed_last,
+    input logic [               10:0] feed_index,
+    input logic [              128:0] feed_job,
+    input logic [  NUM_RETENTION-1:0] retention_owned,
+    input logic [NUM_RETENTION*4-1:0] retention_owner,
+    input logic                       release_valid,
+    input logic                       perf_busy,
+    input logic                       perf_ready,
+
+    // Internal state
+    input logic                                       commit_record,
+    input logic [                                3:0] commit_channel,
+    input logic [                               12:0] reorder_free,
+    input logic [                               10:0] commit_half,
+    input logic [     NUM_CHANNELS+NUM_RETENTION-1:0] leaf_valid,
+    input logic [(NUM_CHANNELS+NUM_RETENTION)*24-1:0] leaf_key,
+    input logic                                       next_valid,
+    input logic [                              128:0] feeder_job
+);
+
+  localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
+  localparam LOOKAHEAD = 4;
+
+  // FFT idle while a candidate is eligible, in cycles
+  localparam IDLE_BOUND = LEVELS + 8;
+
+  // Wait of a candidate that holds the strictly earliest deadline
+  localparam BLOCKING_BOUND = 1024 + LOOKAHEAD + IDLE_BOUND;
+
+  // Feed job fields
+  wire        job_analysis = feed_job[0];
+  wire        job_copy = feed_job[2];
+  wire [ 1:0] job_buffer = feed_job[4:3];
+  wire [ 3:0] job_channel = feed_job[8:5];
+  wire [ 1:0] job_size = feed_job[12:11];
+  wire [15:0] job_symbol = feed_job[48:33];
+  wire [10:0] job_half = 11'(MIN_HALF_WORDS) << job_size;
+
+  // Exclusive ownership
+  for (genvar first = 0; first < NUM_RETENTION; first++) begin : g_owner_pair
+    for (genvar second = first + 1; second < NUM_RETENTION; second++) begin : g_second
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(retention_owned[first] && retention_owned[second] &&
+            (retention_owner[first*4+:4] == retention_owner[second*4+:4])))
+      else $error("channel owns two retention buffers");
+    end
+    assert property (@(posedge clk) disable iff (!rst_n) retention_owned[first] && $past(
+        retention_owned[first]
+    ) |-> $stable(
+        retention_owner[first*4+:4]
+    ))
+    else $error("buffer owner changed while owned");
+  end
+
+  // Retention use only by the owner
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retention_read_valid |->
+      retention_owned[retention_read_buffer] &&
+      (retention_owner[retention_read_buffer*4+:4] == feeder_job[8:5]))
+  else $error("retention buffer read by a non-owner");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_first && !job_analysis && job_copy |->
+      retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
+  else $error("retention copy by a non-owner");
+
+  // Credits and reorder space
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_record |-> credit_count[commit_channel*8+:8] != 8'd0)
+  else $error("dispatch without a credit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_record |-> reorder_free >= {2'd0, commit_half})
+  else $error("reorder reservation beyond 4096 words");
+
+  assert property (@(posedge clk) disable iff (!rst_n) reorder_free <= 13'(REORDER_WORDS))
+  else $error("reorder space count above 4096");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid |-> !queue_full[symbol_descriptor[3:0]])
+  else $error("descriptor posted to a full queue");
+
+  // Every posted record dispatched once, in per-channel order
+  logic [15:0] posted_symbol[NUM_CHANNELS][16];
+  logic [4:0] posted_count[NUM_CHANNELS];
+  logic [3:0] posted_head[NUM_CHANNELS];
+  logic [3:0] posted_tail[NUM_CHANNELS];
+  logic order_error;
+  logic lost_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        posted_count[channel] <= '0;
+        posted_head[channel]  <= '0;
+        posted_tail[channel]  <= '0;
+      end
+      order_error <= 1'b0;
+      lost_error  <= 1'b0;
+    end else begin
+      order_error <= 1'b0;
+      lost_error  <= 1'b0;
+      if (symbol_valid) begin
+        posted_symbol[symbol_descriptor[3:0]][posted_tail[symbol_descriptor[3:0]]] <=
+            symbol_descriptor[44:29];
+        posted_tail[symbol_descriptor[3:0]] <= posted_tail[symbol_descriptor[3:0]] + 1'b1;
+      end
+      if (feed_first && !job_analysis) begin
+        posted_head[job_channel] <= posted_head[job_channel] + 1'b1;
+        if (posted_count[job_channel] == 5'd0) begin
+          lost_error <= 1'b1;
+        end else if (posted_symbol[job_channel][posted_head[job_channel]] != job_symbol) begin
+          order_error <= 1'b1;
+        end
+      end
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        posted_count[channel] <= posted_count[channel] +
+            5'(symbol_valid && (symbol_descriptor[3:0] == channel)) -
+            5'(feed_first && !job_analysis && (job_channel == channel));
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !lost_error)
+  else $error("record dispatched that was never posted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !order_error)
+  else $error("record dispatched out of per-channel order");
+
+  // Bounded wait: no idle FFT while a candidate is eligible
+  logic [15:0] idle_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if ((|leaf_valid) && !feed_valid && !next_valid) begin
+      idle_count <= idle_count + 1'b1;
+    end else begin
+      idle_count <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle_count <= IDLE_BOUND)
+  else $error("FFT idle while a job is eligible");
+
+  // Bounded wait: the strictly earliest eligible candidate waits at most one job
+  logic [CANDIDATES-1:0] earliest;
+  logic [15:0] wait_count[CANDIDATES];
+
+  always_comb begin
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      earliest[candidate] = leaf_valid[candidate];
+      for (int other = 0; other < CANDIDATES; other++) begin
+        if ((other != candidate) && leaf_valid[other] && !($signed(
+                leaf_key[other*24+:24] - leaf_key[candidate*24+:24]
+            ) > 0)) begin
+          earliest[candidate] = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_wait
+    always_ff @(posedge clk) begin
+      if (!rst_n || !earliest[candidate]) begin
+        wait_count[candidate] <= '0;
+      end else begin
+        wait_count[candidate] <= wait_count[candidate] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) wait_count[candidate] <= BLOCKING_BOUND)
+    else $error("earliest candidate waited past the blocking bound");
+  end
+
+  // Feed sanity
+  logic        feeding;
+  logic [10:0] feed_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      feeding    <= 1'b0;
+      feed_count <= '0;
+    end else if (feed_valid) begin
+      feeding    <= !feed_last;
+      feed_count <= feed_last ? 11'd0 : feed_count + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (feed_first || feed_last) |-> feed_valid)
+  else $error("feed marker without a word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) feeding |-> feed_valid && !feed_first)
+  else $error("feed gap or restart inside a job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) feed_valid && !feeding |-> feed_first)
+  else $error("feed word outside a job");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_valid |-> feed_last == (feed_count == job_half - 1'b1))
+  else $error("job length is not N/2 words");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_valid |-> feed_index == (feed_count[0] ? {1'b0, feed_count[10:1]} + (job_half >> 1) :
+                                                    {1'b0, feed_count[10:1]}))
+  else
+    $error(
+        "feed index out of half order: %0d count %0d half %0d", feed_index, feed_count, job_half
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) feeding |-> $stable(feed_job))
+  else $error("feed job changed inside a job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(memory_read_valid && retention_read_valid))
+  else $error("both feed sources read at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n) perf_busy |-> perf_ready)
+  else $error("busy without ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> $past(feed_valid))
+  else $error("ring release away from a feed");
+
+endmodule
+
+bind mcf_scheduler mcf_scheduler_checker #(
+    .NUM_CHANNELS  (NUM_CHANNELS),
+    .NUM_RETENTION (NUM_RETENTION),
+    .LEVELS        (LEVELS),
+    .MIN_HALF_WORDS(MIN_HALF_WORDS),
+    .REORDER_WORDS (REORDER_WORDS)
+) u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .symbol_valid         (symbol_valid),
+    .symbol_descriptor    (symbol_descriptor),
+    .queue_full           (queue_full),
+    .credit_count         (credit_count),
+    .memory_read_valid    (memory_read_valid),
+    .retention_read_valid (retention_read_valid),
+    .retention_read_buffer(retention_read_buffer),
+    .feed_valid           (feed_valid),
+    .feed_first           (feed_first),
+    .feed_last            (feed_last),
+    .feed_index           (feed_index),
+    .feed_job             (feed_job),
+    .retention_owned      (retention_owned),
+    .retention_owner      (retention_owner),
+    .release_valid        (release_valid),
+    .perf_busy            (perf_busy),
+    .perf_ready           (perf_ready),
+    .commit_record        (commit_record),
+    .commit_channel       (commit_channel),
+    .reorder_free         (reorder_free_reg),
+    .commit_half          (commit_half),
+    .leaf_valid           (leaf_valid_reg),
+    .leaf_key             (leaf_key_reg),
+    .next_valid           (next_valid_reg),
+    .feeder_job           (u_feeder.job_reg)
+);

@@ -1,0 +1,701 @@
+"""Scheduler unit tests: EDF order, credits, reorder space, look-ahead, feeder, retention."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+NUM_CHANNELS = 16
+NUM_RETENTION = 4
+TIME_MASK = (1 << 24) - 1
+HOLD_BOUND = 36864
+LATENCY_EXTRA = 2458
+ANALYSIS_SLACK = 65536
+
+TYPE_DATA = 0
+TYPE_ACQUISITION = 1
+
+# Descriptor fields (low bit, width)
+DESC = {
+    "channel": (0, 4),
+    "type": (4, 2),
+    "size": (6, 2),
+    "order": (8, 3),
+    "generation": (11, 2),
+    "restart": (13, 1),
+    "slot": (14, 1),
+    "shift": (15, 4),
+    "cp": (19, 10),
+    "symbol": (29, 16),
+    "first": (45, 16),
+    "middle": (61, 16),
+    "start_count": (77, 32),
+    "deadline": (109, 24),
+    "period": (133, 18),
+}
+
+# Job fields (low bit, width)
+JOB = {
+    "kind": (0, 1),
+    "pass": (1, 1),
+    "copy": (2, 1),
+    "buffer": (3, 2),
+    "channel": (5, 4),
+    "type": (9, 2),
+    "size": (11, 2),
+    "order": (13, 3),
+    "generation": (16, 2),
+    "restart": (18, 1),
+    "shift": (19, 4),
+    "cp": (23, 10),
+    "symbol": (33, 16),
+    "start_count": (49, 32),
+    "reorder_base": (81, 12),
+}
+
+
+def pack(fields, layout):
+    word = 0
+    for name, value in fields.items():
+        low, width = layout[name]
+        assert 0 <= value < (1 << width), name
+        word |= value << low
+    return word
+
+
+def field(word, layout, name):
+    low, width = layout[name]
+    return (word >> low) & ((1 << width) - 1)
+
+
+def earlier(a, b):
+    """Wrap-safe a < b on 24-bit times."""
+    difference = (a - b) & TIME_MASK
+    return difference >= (1 << 23)
+
+
+def value(signal):
+    return int(signal.value)
+
+
+class Harness:
+    """Drives the scheduler, models FFT results and reorder readout, and logs what it sees."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.jobs = []
+        self.current = None
+        self.memory_reads = []
+        self.retention_reads = []
+        self.releases = []
+        self.done_events = []
+        self.skipped = []
+        self.aborted = []
+        self.overflows = []
+        self.result_queue = []
+        self.result_latency = 300
+        self.auto_results = True
+        self.auto_release = True
+        self.release_backlog = 0
+        self.symbols = [0] * NUM_CHANNELS
+        self.busy_cycles = 0
+        self.ready_cycles = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        for name in [
+            "symbol_valid", "symbol_descriptor", "s_axis_credit_tvalid", "s_axis_credit_tdata",
+            "s_axis_credit_tdest", "credit_load_valid", "credit_load_channel",
+            "credit_load_value", "apply_valid", "apply_channel", "channel_enable",
+            "channel_acquiring", "memory_write_valid", "memory_write_address",
+            "memory_write_data", "chain_write_valid", "chain_write_granule", "chain_write_next",
+            "retention_write_valid", "retention_write_address", "retention_write_data",
+            "reorder_release_valid", "result_valid", "result_last", "result_job",
+            "odd_request_valid", "odd_request_buffer", "buffer_release_valid",
+            "buffer_release_buffer", "estimator_busy",
+        ]:
+            getattr(dut, name).value = 0
+        dut.channel_enable.value = (1 << NUM_CHANNELS) - 1
+        dut.reserve_timeout.value = 0x1000
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.fft_model())
+        await RisingEdge(dut.clk)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if value(dut.feed_valid):
+                if value(dut.feed_first):
+                    self.current = {
+                        "start": self.cycle,
+                        "job": value(dut.feed_job),
+                        "index": [],
+                        "data": [],
+                    }
+                self.current["index"].append(value(dut.feed_index))
+                self.current["data"].append(value(dut.feed_data))
+                if value(dut.feed_last):
+                    self.current["end"] = self.cycle
+                    self.jobs.append(self.current)
+                    job = self.current["job"]
+                    if self.auto_results:
+                        self.result_queue.append((self.cycle + self.result_latency, job))
+                    if self.auto_release and field(job, JOB, "kind") == 0:
+                        self.release_backlog += 128 << field(job, JOB, "size")
+                    self.current = None
+            if value(dut.memory_read_valid):
+                self.memory_reads.append(value(dut.memory_read_address))
+            if value(dut.retention_read_valid):
+                self.retention_reads.append(
+                    (value(dut.retention_read_buffer), value(dut.retention_read_address)))
+            if value(dut.release_valid):
+                self.releases.append((value(dut.release_channel), value(dut.release_slot),
+                                      value(dut.release_granules)))
+            if value(dut.analysis_done_valid):
+                self.done_events.append((value(dut.analysis_done_buffer),
+                                         value(dut.analysis_done_pass),
+                                         value(dut.analysis_done_channel)))
+            if value(dut.acq_skipped_valid):
+                self.skipped.append(value(dut.acq_skipped_channel))
+            if value(dut.acq_aborted_valid):
+                self.aborted.append(value(dut.acq_aborted_channel))
+            if value(dut.credit_overflow_valid):
+                self.overflows.append(value(dut.credit_overflow_channel))
+            self.busy_cycles += value(dut.perf_busy)
+            self.ready_cycles += value(dut.perf_ready)
+
+    async def fft_model(self):
+        """Result ends after a fixed latency, and reorder words read one a cycle."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            due = [entry for entry in self.result_queue if entry[0] <= self.cycle]
+            if due:
+                self.result_queue.remove(due[0])
+                dut.result_valid.value = 1
+                dut.result_last.value = 1
+                dut.result_job.value = due[0][1]
+            else:
+                dut.result_valid.value = 0
+                dut.result_last.value = 0
+            if self.release_backlog > 0:
+                self.release_backlog -= 1
+                dut.reorder_release_valid.value = 1
+            else:
+                dut.reorder_release_valid.value = 0
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def pulse(self, **signals):
+        for name, level in signals.items():
+            getattr(self.dut, name).value = level
+        await RisingEdge(self.dut.clk)
+        for name in signals:
+            getattr(self.dut, name).value = 0
+
+    def now(self):
+        return value(self.dut.time_now)
+
+    async def post(self, channel, deadline, size=0, period=1000, kind=TYPE_DATA, first=0,
+                   middle=None, slot=0):
+        half = 128 << size
+        symbol = self.symbols[channel]
+        self.symbols[channel] = (symbol + 1) & 0xFFFF
+        descriptor = pack({
+            "channel": channel, "type": kind, "size": size, "symbol": symbol,
+            "first": first, "middle": (first + half // 2) if middle is None else middle,
+            "deadline": deadline & TIME_MASK, "period": period, "slot": slot,
+            "start_count": symbol * 7, "order": 1, "shift": 3, "cp": 16,
+        }, DESC)
+        await self.pulse(symbol_valid=1, symbol_descriptor=descriptor)
+        return symbol
+
+    async def result(self, job):
+        self.result_queue.append((self.cycle, job))
+        await self.cycles(2)
+
+    async def load_credit(self, channel, count):
+        await self.pulse(credit_load_valid=1, credit_load_channel=channel,
+                         credit_load_value=count)
+
+    async def send_credit(self, channel, count):
+        await self.pulse(s_axis_credit_tvalid=1, s_axis_credit_tdest=channel,
+                         s_axis_credit_tdata=count)
+
+    def credit(self, channel):
+        return (value(self.dut.credit_count) >> (8 * channel)) & 0xFF
+
+    def owned(self):
+        owned = value(self.dut.retention_owned)
+        owners = value(self.dut.retention_owner)
+        return {buffer: (owners >> (4 * buffer)) & 0xF
+                for buffer in range(NUM_RETENTION) if (owned >> buffer) & 1}
+
+    async def wait_jobs(self, count, limit=50000):
+        for _ in range(limit):
+            if len(self.jobs) >= count:
+                return
+            await RisingEdge(self.dut.clk)
+        scheduler = self.dut.u_scheduler
+        self.dut._log.info("records fed %s", record_order(self.jobs))
+        for name in ["head_valid", "leaf_valid_reg", "reorder_free_reg", "settle_reg",
+                     "next_valid_reg", "winner_valid", "starved_reg"]:
+            self.dut._log.info("%s = %x", name, value(getattr(scheduler, name)))
+        raise AssertionError(f"only {len(self.jobs)} of {count} jobs fed")
+
+
+def edf_model(queues, floors):
+    """Reference EDF over channel queues of (deadline, period, symbol), records only."""
+    order = []
+    heads = {channel: list(entries) for channel, entries in queues.items() if entries}
+    while heads:
+        best = None
+        for channel in sorted(heads):
+            deadline, _, _ = heads[channel][0]
+            floor = floors.get(channel)
+            key = floor if (floor is not None and earlier(deadline, floor)) else deadline
+            if best is None or earlier(key, best[1]):
+                best = (channel, key)
+        channel, key = best
+        _, period, symbol = heads[channel].pop(0)
+        floor = floors.get(channel)
+        raised = (key + period) & TIME_MASK
+        if floor is None or not earlier(raised, floor):
+            floors[channel] = raised
+        order.append((channel, symbol))
+        if not heads[channel]:
+            del heads[channel]
+    return order
+
+
+def record_order(jobs):
+    return [(field(job["job"], JOB, "channel"), field(job["job"], JOB, "symbol"))
+            for job in jobs if field(job["job"], JOB, "kind") == 0]
+
+
+def assert_back_to_back(jobs):
+    for previous, following in zip(jobs, jobs[1:]):
+        assert following["start"] == previous["end"] + 1, (
+            f"gap of {following['start'] - previous['end'] - 1} cycles before job at "
+            f"{following['start']}")
+
+
+@cocotb.test()
+async def test_edf_order(dut):
+    """Queued records leave in effective-deadline order with the floor rule, back to back."""
+    harness = Harness(dut)
+    await harness.start()
+    rng = random.Random(11)
+    for channel in range(NUM_CHANNELS):
+        await harness.load_credit(channel, 50)
+
+    # A long job occupies the FFT while the others queue
+    await harness.post(15, harness.now() + 100, size=3)
+    await harness.wait_jobs(0)
+    while harness.current is None:
+        await RisingEdge(dut.clk)
+    base = harness.now()
+    queues = {}
+    for _ in range(3):
+        for channel in range(8):
+            deadline = base + rng.choice([2000, 3000, 3000, 5000]) + rng.randrange(0, 4000)
+            period = rng.choice([300, 1200, 2500])
+            size = rng.randrange(0, 2)
+            symbol = await harness.post(channel, deadline, size=size, period=period)
+            queues.setdefault(channel, []).append((deadline & TIME_MASK, period, symbol))
+    expected = [(15, 0)] + edf_model(queues, {})
+    await harness.wait_jobs(len(expected))
+    await harness.cycles(20)
+    assert record_order(harness.jobs) == expected
+    assert_back_to_back(harness.jobs)
+    dut._log.info("EDF order of %d records matches the model", len(expected))
+
+
+@cocotb.test()
+async def test_credit_gating(dut):
+    """Records wait for credits, the floor rule holds, counts saturate."""
+    harness = Harness(dut)
+    await harness.start()
+    now = harness.now()
+    await harness.load_credit(1, 1)
+    await harness.post(0, now + 500)
+    await harness.post(1, now + 1000)
+    await harness.post(1, now + 1100)
+    await harness.cycles(600)
+    assert record_order(harness.jobs) == [(1, 0)]
+    assert harness.credit(1) == 0 and harness.credit(0) == 0
+
+    await harness.send_credit(0, 2)
+    await harness.cycles(300)
+    assert record_order(harness.jobs) == [(1, 0), (0, 0)]
+    assert harness.credit(0) == 1
+    await harness.load_credit(1, 1)
+    await harness.cycles(300)
+    assert record_order(harness.jobs) == [(1, 0), (0, 0), (1, 1)]
+
+    # A starved channel's expired head is placed at now + E once credit returns
+    await harness.load_credit(2, 5)
+    await harness.post(2, harness.now() + 100, size=3)
+    while harness.current is None:
+        await RisingEdge(dut.clk)
+    now = harness.now()
+    await harness.post(3, now - 2000, period=1000)
+    await harness.send_credit(3, 1)
+    await harness.post(2, now + 3000)
+    await harness.wait_jobs(6)
+    assert record_order(harness.jobs)[3:] == [(2, 0), (2, 1), (3, 0)]
+
+    # Saturation and a host load meeting a transfer
+    await harness.send_credit(4, 200)
+    await harness.send_credit(4, 100)
+    await harness.cycles(3)
+    assert harness.credit(4) == 255
+    assert harness.overflows == [4]
+    await harness.pulse(credit_load_valid=1, credit_load_channel=5, credit_load_value=10,
+                        s_axis_credit_tvalid=1, s_axis_credit_tdest=5, s_axis_credit_tdata=5)
+    await harness.cycles(2)
+    assert harness.credit(5) == 15
+
+
+@cocotb.test()
+async def test_reorder_reservation(dut):
+    """Dispatch stops once 4096 reorder words are reserved and resumes as words are read."""
+    harness = Harness(dut)
+    await harness.start()
+    harness.auto_release = False
+    for channel in range(4):
+        await harness.load_credit(channel, 255)
+    now = harness.now()
+    for index in range(4):
+        for channel in range(4):
+            await harness.post(channel, now + 1000 + 10 * index, size=3)
+    await harness.cycles(8000)
+    assert len(harness.jobs) == 4
+    bases = [field(job["job"], JOB, "reorder_base") for job in harness.jobs]
+    assert bases == [0, 1024, 2048, 3072]
+    harness.release_backlog = 1023
+    await harness.cycles(3000)
+    assert len(harness.jobs) == 4
+    harness.release_backlog = 1
+    await harness.cycles(1500)
+    assert len(harness.jobs) == 5
+    assert field(harness.jobs[4]["job"], JOB, "reorder_base") == 0
+
+
+@cocotb.test()
+async def test_lookahead(dut):
+    """Back-to-back jobs of mixed sizes leave no gap, and an idle dispatch is quick."""
+    harness = Harness(dut)
+    await harness.start()
+    rng = random.Random(5)
+    for channel in range(NUM_CHANNELS):
+        await harness.load_credit(channel, 255)
+    await harness.cycles(5)
+    posted_at = harness.cycle
+    now = harness.now()
+    await harness.post(0, now + 50)
+    await harness.wait_jobs(1)
+    latency = harness.jobs[0]["start"] - posted_at
+    dut._log.info("idle dispatch latency: %d cycles from descriptor to first feed word", latency)
+    assert latency <= 12
+
+    now = harness.now()
+    count = 1
+    for index in range(24):
+        await harness.post(rng.randrange(NUM_CHANNELS), now + 200 + 10 * index,
+                           size=rng.choice([0, 0, 1, 3]))
+        count += 1
+    await harness.wait_jobs(count, limit=60000)
+    assert_back_to_back(harness.jobs[1:])
+    busy = sum(job["end"] - job["start"] + 1 for job in harness.jobs[1:])
+    span = harness.jobs[-1]["end"] - harness.jobs[1]["start"] + 1
+    assert busy == span
+
+
+@cocotb.test()
+async def test_feeder_granules(dut):
+    """The feeder follows the granule chain for both halves and releases the ring."""
+    harness = Harness(dut)
+    await harness.start()
+    ring = [5, 2, 9, 7]
+    for position, granule in enumerate(ring):
+        await harness.pulse(chain_write_valid=1, chain_write_granule=granule,
+                            chain_write_next=ring[(position + 1) % len(ring)])
+    contents = {}
+    for granule in ring:
+        for offset in range(128):
+            address = granule * 128 + offset
+            contents[address] = (address * 0x9E3779B97F4A7C15) & ((1 << 64) - 1)
+            await harness.pulse(memory_write_valid=1, memory_write_address=address,
+                                memory_write_data=contents[address])
+
+    def walk(start, count):
+        addresses = []
+        address = start
+        for _ in range(count):
+            addresses.append(address)
+            if address % 128 == 127:
+                address = ring[(ring.index(address // 128) + 1) % len(ring)] * 128
+            else:
+                address += 1
+        return addresses
+
+    await harness.load_credit(3, 4)
+    cases = [(5 * 128 + 100, 1), (9 * 128 + 127, 0), (7 * 128 + 0, 2)]
+    for first, size in cases:
+        half = 128 << size
+        symbol_words = walk(first, half)
+        middle = symbol_words[half // 2]
+        harness.memory_reads.clear()
+        await harness.post(3, harness.now() + 100, size=size, first=first, middle=middle,
+                           slot=1)
+        await harness.wait_jobs(len(harness.releases) + 1)
+        await harness.cycles(4)
+        job = harness.jobs[-1]
+        expected_order = []
+        for step in range(half):
+            expected_order.append(step // 2 if step % 2 == 0 else step // 2 + half // 2)
+        assert job["index"] == expected_order
+        expected_reads = [symbol_words[index] for index in expected_order]
+        assert harness.memory_reads == expected_reads
+        assert job["data"] == [contents[address] for address in expected_reads]
+        assert harness.releases[-1] == (3, 1, ((first % 128) + half) // 128)
+
+
+@cocotb.test()
+async def test_retention(dut):
+    """Grant, skip, analysis feed, reservation by age, abort and release of buffers."""
+    harness = Harness(dut)
+    await harness.start()
+    harness.auto_results = False
+    dut.channel_acquiring.value = 0x3F
+    dut.estimator_busy.value = 0
+    for channel in range(7):
+        await harness.load_credit(channel, 20)
+
+    # Five acquisition pilots: four grants in dispatch order, one skip
+    now = harness.now()
+    for channel in range(5):
+        await harness.post(channel, now + 200 + 100 * channel, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(5)
+    await harness.cycles(5)
+    copies = [(field(job["job"], JOB, "channel"), field(job["job"], JOB, "copy"),
+               field(job["job"], JOB, "buffer")) for job in harness.jobs]
+    assert copies[:4] == [(0, 1, 0), (1, 1, 1), (2, 1, 2), (3, 1, 3)]
+    assert copies[4][:2] == (4, 0)
+    assert harness.skipped == [4]
+    assert harness.owned() == {0: 0, 1: 1, 2: 2, 3: 3}
+
+    # Retention contents for the analysis feed of buffer 1
+    samples = {}
+    for address in range(128):
+        word = (address * 0x123456789ABCDEF + 99) & ((1 << 72) - 1)
+        samples[address] = word
+        await harness.pulse(retention_write_valid=1, retention_write_address=2048 + address,
+                            retention_write_data=word)
+
+    # Copy of buffer 1 completes: an even analysis pass follows
+    harness.retention_reads.clear()
+    await harness.result(harness.jobs[1]["job"])
+    await harness.wait_jobs(6)
+    job = harness.jobs[5]
+    assert field(job["job"], JOB, "kind") == 1
+    assert field(job["job"], JOB, "buffer") == 1 and field(job["job"], JOB, "pass") == 0
+    assert field(job["job"], JOB, "channel") == 1
+    assert field(job["job"], JOB, "symbol") == field(harness.jobs[1]["job"], JOB, "symbol")
+    order = [step // 2 if step % 2 == 0 else step // 2 + 64 for step in range(128)]
+    assert harness.retention_reads == [(1, address) for address in order]
+    expected = [samples[address] & ((1 << 72) - 1) for address in order]
+    assert job["data"] == expected
+
+    # Analysis end reports done, odd pass request runs a second pass
+    await harness.result(job["job"])
+    await harness.cycles(3)
+    assert harness.done_events == [(1, 0, 1)]
+    await harness.pulse(odd_request_valid=1, odd_request_buffer=1)
+    await harness.wait_jobs(7)
+    assert field(harness.jobs[6]["job"], JOB, "pass") == 1
+    await harness.result(harness.jobs[6]["job"])
+    await harness.cycles(3)
+    assert harness.done_events[-1] == (1, 1, 1)
+
+    # Release of buffer 1 reserves it for skipped channel 4, so channel 5 is skipped
+    await harness.pulse(buffer_release_valid=1, buffer_release_buffer=1)
+    await harness.cycles(3)
+    assert 1 not in harness.owned()
+    await harness.post(5, harness.now() + 100, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(8)
+    assert field(harness.jobs[7]["job"], JOB, "copy") == 0
+    assert harness.skipped == [4, 5]
+    await harness.post(4, harness.now() + 100, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(9)
+    assert field(harness.jobs[8]["job"], JOB, "copy") == 1
+    assert field(harness.jobs[8]["job"], JOB, "buffer") == 1
+    assert harness.owned()[1] == 4
+
+    # Abort of channel 0 while the estimator still reads buffer 0
+    await harness.result(harness.jobs[0]["job"])
+    await harness.wait_jobs(10)
+    analysis = harness.jobs[9]["job"]
+    assert field(analysis, JOB, "buffer") == 0
+    dut.estimator_busy.value = 1
+    await harness.pulse(apply_valid=1, apply_channel=0)
+    await harness.cycles(3)
+    assert harness.aborted == [0]
+    await harness.result(analysis)
+    await harness.cycles(20)
+    assert harness.owned().get(0) == 0, "aborted buffer freed while the estimator reads it"
+    assert len(harness.done_events) == 2
+    dut.estimator_busy.value = 0
+    await harness.cycles(3)
+    assert 0 not in harness.owned()
+
+    # Buffer 0 went to queued channel 5, whose reservation ends when it leaves acquisition
+    dut.channel_acquiring.value = 0x1F
+    await harness.cycles(3)
+    await harness.post(0, harness.now() + 100, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(11)
+    granted = harness.jobs[10]["job"]
+    assert field(granted, JOB, "copy") == 1 and field(granted, JOB, "buffer") == 0
+    assert harness.owned() == {0: 0, 1: 4, 2: 2, 3: 3}
+
+    # A reservation for queued channel 6 times out and the buffer is free again
+    dut.channel_acquiring.value = 0x5F
+    await harness.post(6, harness.now() + 100, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(12)
+    assert harness.skipped == [4, 5, 6]
+    await harness.result(harness.jobs[2]["job"])
+    await harness.wait_jobs(13)
+    await harness.result(harness.jobs[12]["job"])
+    await harness.cycles(3)
+    await harness.pulse(buffer_release_valid=1, buffer_release_buffer=2)
+    dut.channel_acquiring.value = 0x7F
+    await harness.cycles(3)
+    await harness.post(5, harness.now() + 100, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(14)
+    assert field(harness.jobs[13]["job"], JOB, "copy") == 0, "reserved buffer given away"
+    assert harness.skipped == [4, 5, 6, 5]
+    dut.reserve_timeout.value = 1
+    await harness.cycles(2100)
+    await harness.post(5, harness.now() + 100, kind=TYPE_ACQUISITION)
+    await harness.wait_jobs(15)
+    granted = harness.jobs[14]["job"]
+    assert field(granted, JOB, "copy") == 1 and field(granted, JOB, "buffer") == 2
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random records, credits, acquisitions and readout stalls: every record fed once, in order."""
+    harness = Harness(dut)
+    await harness.start()
+    rng = random.Random(2024)
+    harness.result_latency = 150
+    dut.channel_acquiring.value = 0x0F0F
+    posted = {channel: [] for channel in range(NUM_CHANNELS)}
+    handled_done = 0
+
+    async def estimator():
+        nonlocal handled_done
+        while True:
+            await RisingEdge(dut.clk)
+            if handled_done < len(harness.done_events):
+                buffer, pass_kind, _ = harness.done_events[handled_done]
+                handled_done += 1
+                await harness.cycles(rng.randrange(5, 60))
+                if pass_kind == 0 and rng.random() < 0.3:
+                    await harness.pulse(odd_request_valid=1, odd_request_buffer=buffer)
+                else:
+                    await harness.pulse(buffer_release_valid=1, buffer_release_buffer=buffer)
+
+    cocotb.start_soon(estimator())
+    for channel in range(NUM_CHANNELS):
+        await harness.load_credit(channel, rng.randrange(0, 4))
+
+    for _ in range(300):
+        await harness.cycles(rng.randrange(30, 500))
+        action = rng.random()
+        if action < 0.75:
+            channel = rng.randrange(NUM_CHANNELS)
+            if (value(dut.queue_full) >> channel) & 1:
+                continue
+            kind = TYPE_ACQUISITION if rng.random() < 0.2 else TYPE_DATA
+            size = rng.choice([0, 0, 0, 0, 1, 1, 3])
+            period = rng.randrange(128, 3000)
+            deadline = harness.now() + min(2 * period + LATENCY_EXTRA, HOLD_BOUND)
+            symbol = await harness.post(channel, deadline, size=size, period=period, kind=kind)
+            posted[channel].append(symbol)
+        elif action < 0.95:
+            await harness.send_credit(rng.randrange(NUM_CHANNELS), rng.randrange(1, 8))
+        else:
+            await harness.load_credit(rng.randrange(NUM_CHANNELS), rng.randrange(0, 3))
+
+    for channel in range(NUM_CHANNELS):
+        await harness.load_credit(channel, 255)
+    total = sum(len(symbols) for symbols in posted.values())
+    for _ in range(200000):
+        if len(record_order(harness.jobs)) >= total:
+            break
+        await RisingEdge(dut.clk)
+    await harness.cycles(2000)
+    fed = {channel: [] for channel in range(NUM_CHANNELS)}
+    for channel, symbol in record_order(harness.jobs):
+        fed[channel].append(symbol)
+    assert fed == posted
+    utilization = harness.busy_cycles / max(harness.ready_cycles, 1)
+    analyses = sum(field(job["job"], JOB, "kind") for job in harness.jobs)
+    copies = sum(field(job["job"], JOB, "copy") for job in harness.jobs)
+    dut._log.info("%d records, %d copies, %d analysis passes, %d skips, busy/ready %.4f", total,
+                  copies, analyses, len(harness.skipped), utilization)
+    assert analyses > 0
+    assert utilization >= 0.95
+
+
+@cocotb.test()
+async def test_reset_midtraffic(dut):
+    """A reset in the middle of a job stops the feed and leaves no state behind."""
+    harness = Harness(dut)
+    await harness.start()
+    for channel in range(4):
+        await harness.load_credit(channel, 5)
+    now = harness.now()
+    for channel in range(4):
+        await harness.post(channel, now + 1000, size=3)
+    await harness.cycles(300)
+    assert harness.current is not None
+    dut.rst_n.value = 0
+    await harness.cycles(1)
+    assert value(dut.s_axis_credit_tready) == 0
+    await harness.cycles(2)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert value(dut.feed_valid) == 0
+    assert value(dut.credit_count) == 0
+    assert value(dut.queue_full) == 0
+    assert value(dut.retention_owned) == 0
+    assert value(dut.s_axis_credit_tready) == 1
+    await RisingEdge(dut.clk)
+
+    # Nothing queued before the reset comes out, new traffic flows from the first cycle
+    harness.current = None
+    jobs_before = len(harness.jobs)
+    await harness.send_credit(2, 1)
+    harness.symbols = [0] * NUM_CHANNELS
+    await harness.post(2, harness.now() + 500)
+    await harness.cycles(400)
+    fresh = harness.jobs[jobs_before:]
+    assert [(field(job["job"], JOB, "channel"), field(job["job"], JOB, "symbol"))
+            for job in fresh] == [(2, 0)]
+    assert harness.credit(2) == 0

@@ -1,0 +1,533 @@
+// Formal harnesses of the scheduler, its retention ownership and its job queues
+`include "mcf_defs.vh"
+
+// Retention ownership against an environment that ends only jobs it started
+module mcf_retention_owner_props #(
+    parameter NUM_CHANNELS  = 3,
+    parameter NUM_RETENTION = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [             23:0] time_now,
+    input logic [             15:0] reserve_timeout,
+    input logic                     grant_request_valid,
+    input logic [              3:0] grant_request_channel,
+    input logic                     analysis_dispatch_valid,
+    input logic [              1:0] analysis_dispatch_buffer,
+    input logic                     copy_done_valid,
+    input logic [              1:0] copy_done_buffer,
+    input logic                     analysis_end_valid,
+    input logic [              1:0] analysis_end_buffer,
+    input logic                     odd_request_valid,
+    input logic [              1:0] odd_request_buffer,
+    input logic                     buffer_release_valid,
+    input logic [              1:0] buffer_release_buffer,
+    input logic [NUM_RETENTION-1:0] estimator_busy,
+    input logic                     apply_valid,
+    input logic [              3:0] apply_channel,
+    input logic [ NUM_CHANNELS-1:0] channel_enable,
+    input logic [ NUM_CHANNELS-1:0] channel_acquiring
+);
+
+  logic                        grant_valid;
+  logic [                 1:0] grant_buffer;
+  logic [   NUM_RETENTION-1:0] pending;
+  logic [   NUM_RETENTION-1:0] pending_pass;
+  logic [NUM_RETENTION*24-1:0] pending_deadline;
+  logic [   NUM_RETENTION-1:0] owned;
+  logic [ NUM_RETENTION*4-1:0] owner;
+  logic                        analysis_done_valid;
+  logic [                 1:0] analysis_done_buffer;
+  logic                        analysis_done_pass;
+  logic [                 3:0] analysis_done_channel;
+  logic                        acq_skipped_valid;
+  logic [                 3:0] acq_skipped_channel;
+  logic                        acq_aborted_valid;
+  logic [                 3:0] acq_aborted_channel;
+
+  mcf_retention_owner #(
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .NUM_RETENTION(NUM_RETENTION)
+  ) u_owner (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .time_now                (time_now),
+      .reserve_timeout         (reserve_timeout),
+      .grant_request_valid     (grant_request_valid),
+      .grant_request_channel   (grant_request_channel),
+      .grant_valid             (grant_valid),
+      .grant_buffer            (grant_buffer),
+      .analysis_dispatch_valid (analysis_dispatch_valid),
+      .analysis_dispatch_buffer(analysis_dispatch_buffer),
+      .copy_done_valid         (copy_done_valid),
+      .copy_done_buffer        (copy_done_buffer),
+      .analysis_end_valid      (analysis_end_valid),
+      .analysis_end_buffer     (analysis_end_buffer),
+      .odd_request_valid       (odd_request_valid),
+      .odd_request_buffer      (odd_request_buffer),
+      .buffer_release_valid    (buffer_release_valid),
+      .buffer_release_buffer   (buffer_release_buffer),
+      .estimator_busy          (estimator_busy),
+      .apply_valid             (apply_valid),
+      .apply_channel           (apply_channel),
+      .channel_enable          (channel_enable),
+      .channel_acquiring       (channel_acquiring),
+      .pending                 (pending),
+      .pending_pass            (pending_pass),
+      .pending_deadline        (pending_deadline),
+      .retention_owned         (owned),
+      .retention_owner         (owner),
+      .analysis_done_valid     (analysis_done_valid),
+      .analysis_done_buffer    (analysis_done_buffer),
+      .analysis_done_pass      (analysis_done_pass),
+      .analysis_done_channel   (analysis_done_channel),
+      .acq_skipped_valid       (acq_skipped_valid),
+      .acq_skipped_channel     (acq_skipped_channel),
+      .acq_aborted_valid       (acq_aborted_valid),
+      .acq_aborted_channel     (acq_aborted_channel)
+  );
+
+  // Reset in the first cycle
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Environment: ids in range, and only started jobs end
+  logic [NUM_RETENTION-1:0] copy_flight;
+  logic [NUM_RETENTION-1:0] analysis_flight;
+  logic [              3:0] job_channel     [NUM_RETENTION];
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume (grant_request_channel < NUM_CHANNELS);
+    assume (apply_channel < NUM_CHANNELS);
+    assume (analysis_dispatch_buffer < NUM_RETENTION);
+    assume (copy_done_buffer < NUM_RETENTION);
+    assume (analysis_end_buffer < NUM_RETENTION);
+    assume (odd_request_buffer < NUM_RETENTION);
+    assume (buffer_release_buffer < NUM_RETENTION);
+    if (analysis_dispatch_valid) assume (pending[analysis_dispatch_buffer]);
+    if (copy_done_valid) assume (copy_flight[copy_done_buffer]);
+    if (analysis_end_valid) assume (analysis_flight[analysis_end_buffer]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_flight     <= '0;
+      analysis_flight <= '0;
+    end else begin
+      for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+        if (grant_valid && (grant_buffer == buffer)) begin
+          copy_flight[buffer] <= 1'b1;
+          job_channel[buffer] <= grant_request_channel;
+        end else if (copy_done_valid && (copy_done_buffer == buffer)) begin
+          copy_flight[buffer] <= 1'b0;
+        end
+        if (analysis_dispatch_valid && (analysis_dispatch_buffer == buffer)) begin
+          analysis_flight[buffer] <= 1'b1;
+        end else if (analysis_end_valid && (analysis_end_buffer == buffer)) begin
+          analysis_flight[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Ownership properties
+  always @(*) begin
+    if (started && rst_n) begin
+      for (int first = 0; first < NUM_RETENTION; first++) begin
+        for (int second = first + 1; second < NUM_RETENTION; second++) begin
+          assert (!(owned[first] && owned[second] && (owner[first*4+:4] == owner[second*4+:4])));
+        end
+        assert (!owned[first] || (owner[first*4+:4] < NUM_CHANNELS));
+        assert (!copy_flight[first] || (owned[first] && (owner[first*4+:4] == job_channel[first])));
+        assert (!analysis_flight[first] ||
+                (owned[first] && (owner[first*4+:4] == job_channel[first])));
+        assert (!pending[first] || (owned[first] && (owner[first*4+:4] == job_channel[first])));
+        assert (!(copy_flight[first] && analysis_flight[first]));
+        assert (!(pending[first] && (copy_flight[first] || analysis_flight[first])));
+
+        // Bookkeeping matches the buffer states, which makes the proof inductive
+        assert (copy_flight[first] == (u_owner.state_reg[first] == 3'd2));
+        assert (analysis_flight[first] == (u_owner.state_reg[first] == 3'd4));
+        assert (u_owner.state_reg[first] <= 3'd5);
+        assert (!owned[first] || (job_channel[first] == owner[first*4+:4]));
+        assert ((u_owner.state_reg[first] != 3'd1) || (owner[first*4+:4] < NUM_CHANNELS));
+      end
+      if (grant_valid) begin
+        assert (grant_buffer < NUM_RETENTION);
+        assert (!owned[grant_buffer]);
+      end
+    end
+  end
+
+  // A buffer is freed only by its release or once the estimator let go of it
+  logic [NUM_RETENTION-1:0] owned_before;
+  logic [NUM_RETENTION-1:0] busy_before;
+  logic [NUM_RETENTION-1:0] released_before;
+  logic rst_before;
+
+  always @(posedge clk) begin
+    owned_before <= owned;
+    busy_before  <= estimator_busy;
+    rst_before   <= rst_n;
+    for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+      released_before[buffer] <= buffer_release_valid && (buffer_release_buffer == buffer);
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n && rst_before) begin
+      for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+        if (owned_before[buffer] && !owned[buffer]) begin
+          assert (released_before[buffer] || !busy_before[buffer]);
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Job queues against numbered descriptors, pushed only when there is room
+module mcf_job_queue_props #(
+    parameter NUM_CHANNELS = 3,
+    parameter WIDTH        = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic             push_valid,
+    input logic [      3:0] push_channel,
+    input logic [WIDTH-1:0] push_data,
+    input logic             pop_valid,
+    input logic [      3:0] pop_channel
+);
+
+  logic [      NUM_CHANNELS-1:0] head_valid;
+  logic [NUM_CHANNELS*WIDTH-1:0] head_data;
+  logic [      NUM_CHANNELS-1:0] queue_full;
+
+  mcf_job_queue #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .WIDTH       (WIDTH)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_valid),
+      .push_channel(push_channel),
+      .push_data   (push_data),
+      .pop_valid   (pop_valid),
+      .pop_channel (pop_channel),
+      .head_valid  (head_valid),
+      .head_data   (head_data),
+      .queue_full  (queue_full)
+  );
+
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Descriptors carry their per-channel number, the scheduler pops only valid heads
+  logic [WIDTH-1:0] posted[NUM_CHANNELS];
+  logic [WIDTH-1:0] taken [NUM_CHANNELS];
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume (push_channel < NUM_CHANNELS);
+    assume (pop_channel < NUM_CHANNELS);
+    if (push_valid) begin
+      assume (!queue_full[push_channel]);
+      assume (push_data == posted[push_channel]);
+    end
+    if (pop_valid) assume (head_valid[pop_channel]);
+  end
+
+  always @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!rst_n) begin
+        posted[channel] <= '0;
+        taken[channel]  <= '0;
+      end else begin
+        if (push_valid && (push_channel == channel)) posted[channel] <= posted[channel] + 1'b1;
+        if (pop_valid && (pop_channel == channel)) taken[channel] <= taken[channel] + 1'b1;
+      end
+    end
+  end
+
+  // No descriptor lost, duplicated or reordered
+  always @(*) begin
+    if (started && rst_n) begin
+      if (pop_valid) assert (head_data[pop_channel*WIDTH+:WIDTH] == taken[pop_channel]);
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        assert (WIDTH'(u_queue.count_reg[channel]) == WIDTH'(posted[channel] - taken[channel]));
+        assert (u_queue.count_reg[channel] <= 5'd16);
+        assert (queue_full[channel] == (u_queue.count_reg[channel] == 5'd16));
+        assert (!head_valid[channel] || (u_queue.count_reg[channel] != 5'd0));
+        assert (!head_valid[channel] || (head_data[channel*WIDTH+:WIDTH] == taken[channel]));
+
+        // A missing head is always being refilled, so it returns in the next cycle
+        if (!head_valid[channel] && (u_queue.count_reg[channel] != 5'd0)) begin
+          assert (u_queue.refill_valid_reg && (u_queue.refill_channel_reg == channel));
+        end
+        if (u_queue.refill_valid_reg && (u_queue.refill_channel_reg == channel)) begin
+          assert (!head_valid[channel] && (u_queue.count_reg[channel] != 5'd0));
+          assert (u_queue.ram_read_data == taken[channel]);
+        end
+
+        // Every queued entry sits in the RAM in order
+        assert (u_queue.write_pointer_reg[channel] ==
+                4'(u_queue.read_pointer_reg[channel] + u_queue.count_reg[channel]));
+        for (int entry = 0; entry < 16; entry++) begin
+          if (entry < u_queue.count_reg[channel]) begin
+            assert (u_queue.u_entries.storage[channel*16+4'(u_queue.read_pointer_reg[channel]+entry)]
+                    == WIDTH'(taken[channel] + entry));
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Whole scheduler at three channels, two buffers and jobs of 8 to 64 words
+module mcf_scheduler_props #(
+    parameter NUM_CHANNELS   = 3,
+    parameter NUM_RETENTION  = 2,
+    parameter INPUT_WORDS    = 1024,
+    parameter MIN_HALF_WORDS = 8,
+    parameter REORDER_WORDS  = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     symbol_valid,
+    input logic [  `MCF_DESC_W-1:0] symbol_descriptor,
+    input logic                     s_axis_credit_tvalid,
+    input logic [              7:0] s_axis_credit_tdata,
+    input logic [              3:0] s_axis_credit_tdest,
+    input logic                     credit_load_valid,
+    input logic [              3:0] credit_load_channel,
+    input logic [              7:0] credit_load_value,
+    input logic                     apply_valid,
+    input logic [              3:0] apply_channel,
+    input logic [ NUM_CHANNELS-1:0] channel_enable,
+    input logic [ NUM_CHANNELS-1:0] channel_acquiring,
+    input logic [             15:0] reserve_timeout,
+    input logic [             63:0] memory_read_data,
+    input logic                     chain_write_valid,
+    input logic [              8:0] chain_write_granule,
+    input logic [              8:0] chain_write_next,
+    input logic [             79:0] retention_read_data,
+    input logic                     reorder_release_valid,
+    input logic                     result_request,
+    input logic [              1:0] result_buffer,
+    input logic                     odd_request_valid,
+    input logic [              1:0] odd_request_buffer,
+    input logic                     buffer_release_valid,
+    input logic [              1:0] buffer_release_buffer,
+    input logic [NUM_RETENTION-1:0] estimator_busy
+);
+
+  localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
+  localparam LEVELS = $clog2(CANDIDATES);
+  localparam IDLE_BOUND = LEVELS + 8;
+
+  logic [               23:0] time_now;
+  logic [   NUM_CHANNELS-1:0] queue_full;
+  logic                       s_axis_credit_tready;
+  logic [ NUM_CHANNELS*8-1:0] credit_count;
+  logic                       memory_read_valid;
+  logic [               15:0] memory_read_address;
+  logic                       release_valid;
+  logic [                3:0] release_channel;
+  logic                       release_slot;
+  logic [                3:0] release_granules;
+  logic                       retention_read_valid;
+  logic [                1:0] retention_read_buffer;
+  logic [               10:0] retention_read_address;
+  logic                       feed_valid;
+  logic                       feed_first;
+  logic                       feed_last;
+  logic [               10:0] feed_index;
+  logic [               71:0] feed_data;
+  logic [              128:0] feed_job;
+  logic                       result_valid;
+  logic                       result_last;
+  logic [              128:0] result_job;
+  logic                       analysis_done_valid;
+  logic [                1:0] analysis_done_buffer;
+  logic                       analysis_done_pass;
+  logic [                3:0] analysis_done_channel;
+  logic [  NUM_RETENTION-1:0] retention_owned;
+  logic [NUM_RETENTION*4-1:0] retention_owner;
+  logic                       credit_overflow_valid;
+  logic [                3:0] credit_overflow_channel;
+  logic                       acq_skipped_valid;
+  logic [                3:0] acq_skipped_channel;
+  logic                       acq_aborted_valid;
+  logic [                3:0] acq_aborted_channel;
+  logic                       perf_busy;
+  logic                       perf_ready;
+
+  mcf_scheduler #(
+      .NUM_CHANNELS  (NUM_CHANNELS),
+      .INPUT_WORDS   (INPUT_WORDS),
+      .NUM_RETENTION (NUM_RETENTION),
+      .MIN_HALF_WORDS(MIN_HALF_WORDS),
+      .REORDER_WORDS (REORDER_WORDS)
+  ) u_scheduler (
+      .*
+  );
+
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Job fields
+  wire [3:0] feed_channel = feed_job[`MCF_JOB_CHANNEL];
+  wire feed_analysis = feed_job[`MCF_JOB_KIND];
+  wire feed_copy = feed_job[`MCF_JOB_COPY];
+  wire [1:0] feed_buffer = feed_job[`MCF_JOB_BUFFER];
+  wire [10:0] feed_half = 11'(MIN_HALF_WORDS) << feed_job[`MCF_JOB_SIZE];
+
+  // Environment bookkeeping
+  logic [15:0] posted[NUM_CHANNELS];
+  logic [15:0] taken[NUM_CHANNELS];
+  logic [12:0] outstanding;
+  logic [NUM_RETENTION-1:0] flight;
+  logic [NUM_RETENTION-1:0] flight_done;
+  logic [128:0] flight_job[NUM_RETENTION];
+
+  wire [3:0] symbol_channel = symbol_descriptor[`MCF_DESC_CHANNEL];
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume (symbol_channel < NUM_CHANNELS);
+    assume (s_axis_credit_tdest < NUM_CHANNELS);
+    assume (credit_load_channel < NUM_CHANNELS);
+    assume (apply_channel < NUM_CHANNELS);
+    assume (result_buffer < NUM_RETENTION);
+    assume (odd_request_buffer < NUM_RETENTION);
+    assume (buffer_release_buffer < NUM_RETENTION);
+    if (symbol_valid) begin
+      assume (!queue_full[symbol_channel]);
+      assume (symbol_descriptor[`MCF_DESC_SYMBOL] == posted[symbol_channel]);
+    end
+    if (reorder_release_valid) assume (outstanding != 13'd0);
+
+    // A host load of zero withdraws a winner at its commit, and a host that did so
+    // every few cycles could hold the FFT idle, so the idle bound assumes none.
+    if (credit_load_valid) assume (credit_load_value != 8'd0);
+  end
+
+  // The FFT ends a copy or analysis job only after its last feed word
+  assign result_valid = result_request && flight[result_buffer] && flight_done[result_buffer];
+  assign result_last  = result_valid;
+  assign result_job   = flight_job[result_buffer];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        posted[channel] <= '0;
+        taken[channel]  <= '0;
+      end
+      outstanding <= '0;
+      flight      <= '0;
+      flight_done <= '0;
+    end else begin
+      if (symbol_valid) posted[symbol_channel] <= posted[symbol_channel] + 1'b1;
+      if (feed_first && !feed_analysis) taken[feed_channel] <= taken[feed_channel] + 1'b1;
+      outstanding <= outstanding +
+          (u_scheduler.commit_record ? {2'd0, u_scheduler.commit_half} : 13'd0) -
+          {12'd0, reorder_release_valid};
+      for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+        if (feed_first && (feed_analysis || feed_copy) && (feed_buffer == buffer)) begin
+          flight[buffer]      <= 1'b1;
+          flight_done[buffer] <= 1'b0;
+          flight_job[buffer]  <= feed_job;
+        end else if (result_valid && (result_buffer == buffer)) begin
+          flight[buffer] <= 1'b0;
+        end else if (feed_last && flight[buffer] && (feed_job == flight_job[buffer])) begin
+          flight_done[buffer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Bounded wait: the FFT idles at most IDLE_BOUND cycles while a job is eligible
+  logic [7:0] idle_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if ((|u_scheduler.leaf_valid_reg) && !feed_valid && !u_scheduler.next_valid_reg) begin
+      idle_count <= idle_count + 1'b1;
+    end else begin
+      idle_count <= '0;
+    end
+  end
+
+  // Feed length
+  logic        feeding;
+  logic [10:0] feed_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      feeding    <= 1'b0;
+      feed_count <= '0;
+    end else if (feed_valid) begin
+      feeding    <= !feed_last;
+      feed_count <= feed_last ? 11'd0 : feed_count + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      // Exclusive ownership and use of buffers by their owner only
+      for (int first = 0; first < NUM_RETENTION; first++) begin
+        for (int second = first + 1; second < NUM_RETENTION; second++) begin
+          assert (!(retention_owned[first] && retention_owned[second] &&
+                    (retention_owner[first*4+:4] == retention_owner[second*4+:4])));
+        end
+        if (flight[first]) begin
+          assert (retention_owned[first] &&
+                  (retention_owner[first*4+:4] == flight_job[first][`MCF_JOB_CHANNEL]));
+        end
+      end
+      if (retention_read_valid) begin
+        assert (retention_owned[retention_read_buffer] &&
+                (retention_owner[retention_read_buffer*4+:4] ==
+                 u_scheduler.u_feeder.job_reg[`MCF_JOB_CHANNEL]));
+      end
+      if (feed_first && (feed_analysis || feed_copy)) begin
+        assert (retention_owned[feed_buffer] &&
+                (retention_owner[feed_buffer*4+:4] == feed_channel));
+      end
+
+      // Every posted record dispatched once, in order
+      if (feed_first && !feed_analysis) begin
+        assert (feed_channel < NUM_CHANNELS);
+        assert (posted[feed_channel] != taken[feed_channel]);
+        assert (feed_job[`MCF_JOB_SYMBOL] == taken[feed_channel]);
+      end
+
+      // Bounded wait
+      assert (idle_count <= IDLE_BOUND);
+
+      // Credits and reorder space
+      if (u_scheduler.commit_record) begin
+        assert (credit_count[u_scheduler.commit_channel*8+:8] != 8'd0);
+        assert (u_scheduler.reorder_free_reg >= {2'd0, u_scheduler.commit_half});
+      end
+      assert (u_scheduler.reorder_free_reg <= REORDER_WORDS);
+
+      // Feed handshake
+      if (feed_first || feed_last) assert (feed_valid);
+      if (feeding) assert (feed_valid && !feed_first);
+      if (feed_valid && !feeding) assert (feed_first);
+      if (feed_valid) assert (feed_last == (feed_count == feed_half - 1'b1));
+    end
+  end
+
+endmodule
