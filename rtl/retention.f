@@ -1,0 +1,1 @@
+rtl/mcf_retention.v
