@@ -1,0 +1,37 @@
+// Assertions of one FFT stage: no collisions, and butterflies pair words of one job
+module mcf_fft_stage_checker #(
+    parameter STAGE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       in_valid,
+    input logic [1:0] in_size,
+    input logic [9:0] in_position,
+    input logic       bypass,
+    input logic       combine,
+    input logic       line_valid,
+    input logic [1:0] line_size,
+    input logic [9:0] line_position
+);
+
+  localparam logic [9:0] DELAY = 10'd512 >> STAGE;
+  wire [9:0] last_position = 10'h3ff >> (2'd3 - in_size);
+
+  // A skipping job never meets data still leaving the line.
+  no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !line_valid);
+
+  pair_of_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      combine |-> line_valid && line_size == in_size && line_position == in_position - DELAY);
+
+  job_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_position != last_position |=> in_valid && in_position == $past(
+      in_position
+  ) + 1'b1);
+
+endmodule
+
+bind mcf_fft_stage mcf_fft_stage_checker #(.STAGE(STAGE)) u_checker (.*);
