@@ -1,0 +1,78 @@
+// Bound assertions on the commit check sequence
+module mcf_commit_check_checker #(
+    parameter NUM_CHANNELS = 16
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [             2:0] state_reg,
+    input logic                    queue_push,
+    input logic                    queue_ready,
+    input logic                    tables_ready,
+    input logic                    scan_valid,
+    input logic                    commit_valid,
+    input logic                    commit_ready,
+    input logic                    verdict_valid,
+    input logic                    verdict_accepted,
+    input logic [             2:0] verdict_reason,
+    input logic [             3:0] verdict_channel,
+    input logic [NUM_CHANNELS-1:0] checking
+);
+
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_OFFER = 3'd4;
+
+  // Length of the current check, from LOAD to the verdict or offer
+  logic [7:0] check_cycles;
+  logic [6:0] scan_reads;
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_reg == STATE_IDLE || state_reg == STATE_OFFER) begin
+      check_cycles <= 8'd0;
+      scan_reads   <= 7'd0;
+    end else begin
+      if (tables_ready) check_cycles <= check_cycles + 8'd1;
+      if (scan_valid) scan_reads <= scan_reads + 7'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_cycles <= 8'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) scan_reads <= 7'd48);
+
+  // Queue holds at most one entry per channel
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
+
+  // Commit only from the offer state and only when the ingress is ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> commit_ready && state_reg == STATE_OFFER);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> verdict_valid
+      && verdict_accepted);
+
+  // Every verdict closes a check of a channel that was checking
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> checking[verdict_channel]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && !verdict_accepted |-> verdict_reason != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_accepted |-> verdict_reason == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |=> !checking[$past(
+      verdict_channel
+  )]);
+
+endmodule
+
+bind mcf_commit_check mcf_commit_check_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_commit_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state_reg       (state_reg),
+    .queue_push      (queue_push),
+    .queue_ready     (queue_ready),
+    .tables_ready    (tables_ready),
+    .scan_valid      (scan_valid),
+    .commit_valid    (commit_valid),
+    .commit_ready    (commit_ready),
+    .verdict_valid   (verdict_valid),
+    .verdict_accepted(verdict_accepted),
+    .verdict_reason  (verdict_reason),
+    .verdict_channel (verdict_channel),
+    .checking        (checking)
+);
