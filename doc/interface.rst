@@ -177,7 +177,7 @@ kept, so such beats are lost without a count.
      - Dropped
      - DROP_DISABLED
    * - Beat of an enabled channel outside any symbol (before its first start
-       mark, after a completed symbol, or after a discarded one)
+       mark, or after a completed symbol)
      - Dropped
      - DROP_IDLE
    * - Beat without two tokens
@@ -196,9 +196,9 @@ kept, so such beats are lost without a count.
      - DISCARD_OVERRUN
 
 A discarded symbol leaves no record, takes no symbol number and uses no
-memory. Beats after a discard count as DROP_IDLE until the next start mark
-(beats dropped by policing count as DROP_POLICED instead). Accepted symbols
-count SYMBOL_ACCEPTED.
+memory. Its remaining beats up to the next start mark are dropped without a
+further count, except that a beat without tokens still counts DROP_POLICED.
+Accepted symbols count SYMBOL_ACCEPTED.
 
 Symbols and jobs
 ----------------
@@ -352,7 +352,9 @@ enabled. Enabling a channel fills its token bucket, restarts its symbol
 numbers at 0 and its phase at 0.
 
 Jobs already accepted keep their parameters. A disabled channel's accepted
-symbols are still processed and sent.
+symbols are still processed and sent. A symbol that is still arriving when
+its channel is disabled is dropped without a count. A commit applied at a
+pilot start mark keeps the token count, limited to the new DEPTH.
 
 Commit checks
 ~~~~~~~~~~~~~
@@ -564,7 +566,7 @@ and address bits 1:0 are ignored. An access to an address that is not listed
 and has no side effect. A write to a read-only register is ignored with
 OKAY. Write strobes select the bytes written in RW registers, and a RW1C or
 command bit acts only when its byte strobe is set. Reset values are 0 unless
-given.
+given. Bits not listed read 0 and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -864,3 +866,8 @@ every credit, accepted symbol, record in flight and partial output record is
 gone, and all counters are 0. A record cut by a reset is not completed, so
 the equalizer must drop a record that did not reach ``tlast``. In the first
 cycle after ``rst_n`` rises every port accepts a transfer.
+
+The pilot tables are cleared after reset, one entry per cycle, which takes
+768 cycles. A pilot table access or a commit check that arrives meanwhile
+waits for the clear to finish, so the first commit after a reset may take up
+to 768 + 64 cycles. Every other register access is served at once.

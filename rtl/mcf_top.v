@@ -119,7 +119,10 @@ module mcf_top #(
   wire [            `MCF_FEED_W-1:0] rotated_data;
   wire [             `MCF_JOB_W-1:0] rotated_job;
   wire                               result_valid;
+  // Job boundaries travel with result_last and result_job, so no unit needs result_first
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                               result_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               result_last;
   wire [       `MCF_BIN_INDEX_W-1:0] result_index;
   wire [            `MCF_PAIR_W-1:0] result_data;
@@ -145,15 +148,20 @@ module mcf_top #(
   wire                               search_read_valid;
   wire [    `MCF_RETENTION_ID_W-1:0] search_read_buffer;
   wire [  `MCF_RETENTION_ADDR_W-1:0] search_read_address;
+  // The coarse search and the fine estimator read these once they are built
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            `MCF_PAIR_W-1:0] search_read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [          NUM_RETENTION-1:0] retention_owned;
   wire [       NUM_RETENTION*CW-1:0] retention_owner;
 
   // Acquisition handshakes
   wire                               analysis_done_valid;
   wire [    `MCF_RETENTION_ID_W-1:0] analysis_done_buffer;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                               analysis_done_pass;
   wire [                     CW-1:0] analysis_done_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               odd_request_valid;
   wire [    `MCF_RETENTION_ID_W-1:0] odd_request_buffer;
   wire                               buffer_release_valid;
@@ -175,9 +183,11 @@ module mcf_top #(
   wire                               table_read_valid;
   wire [                     CW-1:0] table_read_channel;
   wire [     `MCF_TABLE_INDEX_W-1:0] table_read_index;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [        `MCF_POSITION_W-1:0] table_read_data;
   wire [NUM_CHANNELS*`MCF_ACQ_CFG_W-1:0] acquisition_config;
   wire [NUM_CHANNELS*`MCF_TRK_CFG_W-1:0] tracking_config;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               result_write_valid;
   wire [                     CW-1:0] result_write_channel;
   wire [    `MCF_RESULT_INDEX_W-1:0] result_write_index;
@@ -483,8 +493,9 @@ module mcf_top #(
   );
 
   mcf_registers #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .INPUT_WORDS (INPUT_WORDS)
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .INPUT_WORDS  (INPUT_WORDS),
+      .NUM_RETENTION(NUM_RETENTION)
   ) u_registers (
       .clk                    (clk),
       .rst_n                  (rst_n),

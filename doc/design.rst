@@ -1,0 +1,201 @@
+Masherbrum-CFO design description
+=================================
+
+This is the tour of the block for a new colleague. The port-level rules are
+in the interface specification, and we only repeat them here where they
+explain a design choice.
+
+The block in one picture
+------------------------
+
+::
+
+                   +-----------+   words    +------------------+
+   s_axis -------->|  ingress  |----------->|   input memory   |
+                   | police,   |            | 40,960 x 64 bit  |
+                   | frame,    |--+         +---------+--------+
+                   | rings     |  | descriptors       | x[n], x[n+N/2]
+                   +-----------+  v                   v
+                             +-----------+     +------------+
+   s_axis_credit ----------->| scheduler |---->|   feeder   |<---- retention
+                             |  EDF, own |     +-----+------+      buffers
+                             +-----------+           | 2 samples/cycle  ^
+                                                     v                  |
+                                               +------------+  copy     |
+                                               | derotator  |-----------+
+                                               | 16 NCOs    |           |
+                                               +-----+------+           |
+                                                     v                  |
+                                               +------------+ analysis  |
+                                               | shared FFT |-----------+
+                                               | R2^2 SDF   |
+                                               +-----+------+
+                                                     v records
+                                               +------------+
+                                               |  reorder   |
+                                               |   store    |
+                                               +-----+------+
+                                                     v
+                                               +------------+
+                                  m_axis <-----|   window   |
+                                               |  combiner  |
+                                               +------------+
+
+   s_axil <--> registers (shadow configuration, pilot tables, counters, irq)
+
+Everything runs on one clock at 491.52 MHz. A sample needs one cycle of the
+input memory's write port per two samples and one FFT cycle per two samples,
+so with at most one admitted sample per cycle in total the FFT is at most
+half busy with records. The other half is what lets bursts drain and
+analysis passes run without breaking anyone's latency.
+
+Life of a symbol
+----------------
+
+Take a 256-point data symbol of channel 3 with a 32-sample prefix.
+
+1. Its 144 beats arrive on ``s_axis`` with ``tdest = 3``. The first one has
+   the start mark. The ingress registers each beat once and handles it in
+   the next cycle in channel 3's context: the token bucket pays two tokens,
+   the 16 prefix beats are dropped and the 128 useful words are written
+   along channel 3's ring. A beat reaches the input memory two cycles after
+   its transfer.
+2. Six cycles after the last useful beat the ingress posts a descriptor
+   with the symbol's first and middle word addresses, start count, symbol
+   number, shift, period and deadline. The scheduler puts it in channel 3's
+   job queue.
+3. When it is channel 3's oldest job, a credit is there and the reorder
+   store has 128 free words, the job is a candidate. The EDF tree picks it
+   ahead of time, so the feeder starts it in the cycle after the previous
+   job's last word. The feeder reads word 0 of the first half, then word 64
+   (the middle), then word 1, and so on, following the granule chain.
+4. The derotator turns each word by the channel's NCO and applies the
+   normalization shift, 16 cycles later.
+5. The FFT's first stage pairs each first-half word with its second-half
+   partner, and two SDF lanes produce bins 2k and 2k+1 together, in
+   bit-reversed k order. A 256-point job comes out after 182 cycles alone,
+   or after 1,078 behind a 2,048-point job.
+6. The reorder store writes the words at their natural places. Once the
+   last one is in, the record is read out in natural order, and the
+   combiner applies the window's taps, scales to 24 bits and sends the
+   record on ``m_axis``, N/2 + 17 cycles after the FFT's last word.
+
+Ingress
+-------
+
+Each channel has its own context module, ``mcf_ingress_channel``, in flops.
+It holds the applied and pending configuration, the token bucket, the
+framing state, the ring writer with two ring slots, the symbol number, the
+generation and the sample counter. A beat is registered once and then
+handled in a single cycle by its channel's context, which reads and writes
+all of that state in the same stage. That way a beat of the same channel in
+the next cycle sees the update and we need no forwarding network.
+
+The token bucket keeps tokens in samples with 16 fraction bits and credits
+RATE times the cycles since the channel's last beat, up to DEPTH. The
+bucket is refilled when the channel is enabled.
+
+Rings are chains of 128-word granules through a 320-entry next-granule
+table in flops, so the writer can follow a link in the cycle it crosses a
+granule. Free granules form a linked list plus a region never used since
+reset, so the table needs no clearing after reset. A ring is built at
+commit by popping one granule a cycle and returned in one cycle by splicing
+its chain into the free list. Every table write is also sent to the
+scheduler, which keeps its own copy for the feeder.
+
+The writer takes a granule when it enters it and counts the ring's held
+granules. A symbol that would fill the ring is rolled back to its first
+word, and the granules it took are returned. The feeder releases
+floor((first mod 128 + N/2) / 128) granules of the ring slot when it has read
+a record, which is exactly the granules that record was the last user of.
+
+Scheduler
+---------
+
+Records wait in per-channel queues of 16 descriptors in one RAM, with each
+channel's head held in flops for the EDF tree. The candidates are the 16
+heads and one analysis job per retention buffer. Eligibility is checked
+every cycle, and a pipelined comparison tree of wrap-safe 24-bit deadlines
+finds the earliest. Because the smallest job lasts 128 cycles, the winner
+is known long before the running job ends, and the next job starts in the
+cycle after its last word. Dispatch takes a credit and reserves N/2 words of
+the reorder store.
+
+The deadline floor guards the other channels against a consumer that
+withheld credits. The retention owner grants, reserves, releases and aborts
+buffers, and it never lets a buffer be freed while a job of it is still in
+the FFT.
+
+Derotator
+---------
+
+The derotator keeps 16 contexts: frequency, pending frequency, phase at the
+last start mark, start count and epoch. At a record's first word it computes
+the phase at the new start mark from the previous one, adds the prefix
+term, and then steps the phase of the two samples of each word. Sine and
+cosine come from a 256-entry quarter-wave table with a first-order
+correction, which keeps the derotator's error near -100 dB. Analysis passes
+use their buffer's latched frequency and epoch and either pass the data
+through (Q = 1) or apply the half-bin shift (odd pass).
+
+Shared FFT
+----------
+
+The first radix-2 stage needs no delay line because the feeder supplies
+x[n] and x[n+N/2] on alternate cycles. Its sum and difference feed two
+single-path lanes of ten R2 stages with a twiddle multiply after every
+second stage. The lanes run side by side with shared control, and each
+word carries its job's size and position.
+
+A job that does not need a stage passes through its delay line as a pure
+delay. It may skip the line only when no valid word entered it for the
+line's length, which is decided at the job's first word. This keeps every
+job behind the one in front of it, and the latency comes back down after a
+gap.
+
+Every word carries a four-bit exponent tag. Operands are aligned to the
+larger tag in the register stage before the butterfly, a result beyond the
+18-bit range is halved and its tag raised, and everything is rounded to
+nearest. Each complex multiply is registered over two stages.
+
+.. list-table:: FFT latency, first input word to first output word
+   :header-rows: 1
+
+   * - Size
+     - Alone
+     - Behind a 2,048-point job
+   * - 256
+     - 182
+     - 1,078
+   * - 512
+     - 310
+     - 1,078
+   * - 1,024
+     - 566
+     - 1,078
+   * - 2,048
+     - 1,078
+     - 1,078
+
+Reorder store and window combiner
+---------------------------------
+
+The reorder store is one circular RAM of 4,096 pair words. Each record's
+job, its two wrap words and its peak go into small side FIFOs, and a record
+becomes readable when its last word and its peak are in. Readout uses a
+three-word prefetch buffer, so it never has a path from ``frame_ready`` to
+the RAM and a record leaves in exactly N/2 cycles.
+
+The combiner aligns every bin to the record's output scale with 12 extra
+fraction bits, so no tag mix loses precision. It applies the integer
+binomial taps C(2M, M-|m|) by shift and add on symmetric pairs, multiplies
+once by the normalization constant, and rounds to 24 bits. The block
+exponent is the frame's peak bit minus 20 minus the job's shift.
+
+Registers
+---------
+
+The AXI4-Lite slave has one outstanding read and one outstanding write.
+Commits are checked sequentially by ``mcf_commit_check``, which walks the
+shadow pilot table, sums the other channels' rates and computes the ring
+size without a divide. Event counters are 16-bit saturating flops.
