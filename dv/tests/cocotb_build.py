@@ -55,7 +55,11 @@ def with_checkers(sources):
 
 
 def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sources=()):
-    """Build once into build/<tag>/<name> and run each cocotb module; fail on any failure."""
+    """Build once into build/<tag>/<name> and run each cocotb module; fail on any failure.
+
+    The modules are imported from test_dir and run with build/<tag>/<name>/<module> as the
+    working folder, so their output files stay out of the source tree.
+    """
     build_dir = BUILD / name
     runner = get_runner("verilator")
     runner.build(
@@ -74,7 +78,7 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
             test_module=module,
             hdl_toplevel=toplevel,
             build_dir=build_dir,
-            test_dir=test_dir,
+            test_dir=build_dir / module,
             seed=SIM_SEED,
             plusargs=PLUSARGS,
             extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"),

@@ -1,0 +1,490 @@
+"""Transaction-level reference model of Masherbrum-CFO, written from the interface specification."""
+
+from collections import deque
+from dataclasses import dataclass, field, replace
+from math import comb
+
+import numpy as np
+
+NUM_CHANNELS = 16
+TOTAL_GRANULES = 320
+GRANULE_WORDS = 128
+HOLD_BOUND = 36864
+LATENCY_EXTRA = 2458
+TIME_MODULUS = 1 << 24
+PHASE_MODULUS = 1 << 32
+OUTPUT_PEAK_MSB = 20
+
+TYPE_DATA = 0
+TYPE_ACQUISITION = 1
+TYPE_TRACKING = 2
+TYPE_RESERVED = 3
+
+REASON_NONE = 0
+REASON_RANGE = 1
+REASON_RATE = 2
+REASON_MEMORY = 3
+REASON_PENDING = 4
+REASON_DRAINING = 5
+
+# Counter ids
+DROP_DISABLED = 0
+DROP_IDLE = 1
+DROP_POLICED = 2
+DISCARD_POLICED = 3
+DISCARD_SHORT = 4
+DISCARD_RESERVED = 5
+DISCARD_OVERRUN = 6
+SYMBOL_ACCEPTED = 7
+RECORD_SENT = 8
+CREDIT_OVERFLOW = 9
+ACQ_SKIPPED = 10
+ACQ_SUCCESS = 11
+ACQ_NO_PILOT = 12
+ACQ_SPLIT = 13
+ACQ_ABORTED = 14
+STALE_EPOCH = 15
+STALE_GENERATION = 16
+LOCK_LOSS = 17
+COUNTERS = 18
+COUNTER_MAX = 0xFFFF
+ERROR_COUNTERS = (0, 1, 2, 3, 4, 5, 6, 9, 10, 12, 13, 14, 15, 16, 17)
+
+
+def size_points(size_code):
+    return 256 << size_code
+
+
+def window_coefficients(order):
+    """Class-I weights a_0..a_M, with a_0 = 1 and a_m = 2 C(2M, M-m) / C(2M, M)."""
+    if order == 0:
+        return np.array([1.0])
+    scale = comb(2 * order, order)
+    return np.array([1.0] + [2.0 * comb(2 * order, order - m) / scale for m in range(1, order + 1)])
+
+
+def time_window(points, order):
+    """w[n] = sum_m (-1)^m a_m cos(2 pi m n / N)."""
+    n = np.arange(points)
+    weights = window_coefficients(order)
+    window = np.zeros(points)
+    for m, a in enumerate(weights):
+        window += (-1) ** m * a * np.cos(2 * np.pi * m * n / points)
+    return window
+
+
+def frequency_taps(order):
+    """Taps c_{-M}..c_{M} of the frequency-domain combination, c_0 = 1, c_{+-m} = (-1)^m a_m / 2."""
+    weights = window_coefficients(order)
+    taps = np.zeros(2 * order + 1)
+    taps[order] = 1.0
+    for m in range(1, order + 1):
+        taps[order + m] = taps[order - m] = (-1) ** m * weights[m] / 2
+    return taps
+
+
+def norm_shift(peak):
+    if peak == 0:
+        return 15
+    return min(15, max(0, 15 - (int(peak).bit_length() - 1)))
+
+
+def ring_granules(points, prefix, rate, depth):
+    """Granules G of a channel ring, G = ceil(S / 256) as the register specification states."""
+    extra = min(2 * (points + prefix) + -(-rate * LATENCY_EXTRA // 65536), -(-rate * HOLD_BOUND // 65536))
+    return -(-(points + depth + extra) // 256)
+
+
+def latency_bound(period):
+    """Requirement bound on a data symbol's output time after its last sample, 2T + 5 us, in cycles."""
+    return 2 * period + LATENCY_EXTRA
+
+
+def deadline_slack(period):
+    return min(2 * period + LATENCY_EXTRA, HOLD_BOUND)
+
+
+def sqnr_db(expected, seen):
+    signal = np.sum(np.abs(expected) ** 2)
+    noise = np.sum(np.abs(seen - expected) ** 2)
+    if noise == 0:
+        return np.inf
+    if signal == 0:
+        return -np.inf
+    return 10 * np.log10(signal / noise)
+
+
+def expected_exponent(unwindowed):
+    """Block exponent E with max |I|, |Q| of the unwindowed bins times 2^-E in [2^20, 2^21)."""
+    peak = max(np.max(np.abs(unwindowed.real)), np.max(np.abs(unwindowed.imag)))
+    if peak == 0:
+        return None, 0.0
+    return int(np.floor(np.log2(peak))) - OUTPUT_PEAK_MSB, peak
+
+
+def pack_samples(samples):
+    """Two complex integer samples per 64-bit beat, I low and Q high, sample 0 in the low half."""
+    values = np.asarray(samples)
+    real = np.real(values).astype(np.int64) & 0xFFFF
+    imag = np.imag(values).astype(np.int64) & 0xFFFF
+    words = real | (imag << 16)
+    return [int(words[2 * k]) | (int(words[2 * k + 1]) << 32) for k in range(len(words) // 2)]
+
+
+def unpack_beat(data):
+    out = []
+    for half in (data & 0xFFFFFFFF, data >> 32):
+        real = half & 0xFFFF
+        imag = (half >> 16) & 0xFFFF
+        real -= (real & 0x8000) << 1
+        imag -= (imag & 0x8000) << 1
+        out.append(complex(real, imag))
+    return out
+
+
+@dataclass
+class ChannelConfig:
+    """Shadow or applied configuration of one channel (register fields)."""
+
+    enable: bool = False
+    mode: int = 0
+    size: int = 0
+    order: int = 0
+    prefix: int = 0
+    rate: int = 16384
+    depth: int = 128
+    acq_pilots: list = field(default_factory=list)
+    acq_range: int = 0
+    detect_threshold: int = 0
+    split_threshold: int = 0
+    track_pilots: list = field(default_factory=list)
+    lock_count: int = 1
+    loss_count: int = 1
+
+    @property
+    def points(self):
+        return size_points(self.size)
+
+    def granules(self):
+        return ring_granules(self.points, self.prefix, self.rate, self.depth)
+
+    def range_ok(self):
+        if not self.enable:
+            return True
+        n = self.points
+        if self.order > 4 or self.prefix % 2 or self.prefix > n // 4:
+            return False
+        if not 1024 <= self.rate <= 16384 or not 2 <= self.depth <= 128:
+            return False
+        if len(self.acq_pilots) > 32 or self.acq_range > 31 or len(self.track_pilots) > 16:
+            return False
+        if self.lock_count < 1 or self.loss_count < 1:
+            return False
+        if any(p >= n for p in self.acq_pilots) or any(p >= n for p in self.track_pilots):
+            return False
+        return all(a < b for a, b in zip(self.track_pilots, self.track_pilots[1:]))
+
+
+@dataclass
+class ExpectedRecord:
+    """One record the block must send: bins are the DFT of the derotated, windowed symbol in input LSBs."""
+
+    channel: int
+    symbol: int
+    type: int
+    points: int
+    order: int
+    shift: int
+    bins: np.ndarray
+    unwindowed_peak: float
+    exponent: int
+    start_cycle: int
+    last_cycle: int
+    start_count: int
+    frequency: int
+
+    @property
+    def period(self):
+        return self.last_cycle - self.start_cycle
+
+
+@dataclass
+class SentSymbol:
+    """A complete framed symbol as the ingress saw it, whether or not it was accepted."""
+
+    channel: int
+    type: int
+    samples: np.ndarray
+    prefix: int
+    start_cycle: int
+    last_cycle: int
+    start_count: int
+    accepted: bool = False
+    reason: int = SYMBOL_ACCEPTED
+
+
+class ChannelModel:
+    """Ingress, derotator and output prediction for one channel."""
+
+    def __init__(self, channel):
+        self.channel = channel
+        self.active = ChannelConfig()
+        self.pending = None
+        self.counters = [0] * COUNTERS
+        self.expected = deque()
+        self.sent = []
+        self.sample_count = 0
+        self.enable_cycle = 0
+        self.tokens = 0
+        self.token_cycle = 0
+        self.credits = 0
+        self.police = True
+        self.frequency_pending = None
+        self.frequency = 0
+        self.phase_mark = 0
+        self.count_mark = 0
+        self.restart = True
+        self.symbol_number = 0
+        self.generation = 0
+        self._clear_frame()
+
+    def _clear_frame(self):
+        self.in_symbol = False
+        self.discarding = False
+        self.frame = []
+        self.frame_type = 0
+        self.frame_start_cycle = 0
+        self.frame_start_count = 0
+        self.frame_beats = 0
+
+    def count(self, index):
+        self.counters[index] = min(COUNTER_MAX, self.counters[index] + 1)
+
+    # Configuration
+    def apply(self, config, cycle):
+        was_enabled = self.active.enable
+        self.active = replace(config)
+        self.generation = (self.generation + 1) & 3
+        if config.enable and not was_enabled:
+            self.enable_cycle = cycle
+            self.tokens = config.depth << 16
+            self.token_cycle = cycle
+            self.symbol_number = 0
+            self.restart = True
+            self._clear_frame()
+        if not config.enable:
+            self._clear_frame()
+
+    def host_frequency(self, value):
+        self.frequency_pending = value & (PHASE_MODULUS - 1)
+
+    # Token bucket
+    def _police(self, cycle):
+        cfg = self.active
+        gained = self.tokens + cfg.rate * (cycle - self.token_cycle)
+        self.tokens = min(cfg.depth << 16, gained)
+        self.token_cycle = cycle
+        if self.tokens >= 2 << 16:
+            self.tokens -= 2 << 16
+            return True
+        return False
+
+    # Ingress beat
+    def beat(self, cycle, data, user):
+        cfg = self.active
+        if not cfg.enable:
+            self.count(DROP_DISABLED)
+            return None
+        start_count = self.sample_count
+        self.sample_count = (self.sample_count + 2) & (PHASE_MODULUS - 1)
+        start = bool(user & 1)
+        kind = (user >> 1) & 3
+
+        if start and self.pending is not None and kind in (TYPE_ACQUISITION, TYPE_TRACKING):
+            self.apply(self.pending, cycle)
+            self.pending = None
+            cfg = self.active
+
+        conforming = self._police(cycle) or not self.police
+        if start:
+            if self.in_symbol and not self.discarding:
+                self.count(DISCARD_SHORT)
+            self._clear_frame()
+            self.in_symbol = True
+            self.frame_type = kind
+            self.frame_start_cycle = cycle
+            self.frame_start_count = start_count
+            if kind == TYPE_RESERVED:
+                self.count(DISCARD_RESERVED)
+                self.discarding = True
+        if not conforming:
+            self.count(DROP_POLICED)
+            if self.in_symbol and not self.discarding:
+                self.count(DISCARD_POLICED)
+                self.discarding = True
+            return None
+        if not self.in_symbol:
+            self.count(DROP_IDLE)
+            return None
+        if self.discarding:
+            return None
+
+        self.frame.extend(unpack_beat(data))
+        self.frame_beats += 1
+        total_beats = (cfg.prefix + cfg.points) // 2
+        if self.frame_beats < total_beats:
+            return None
+
+        sent = SentSymbol(
+            channel=self.channel,
+            type=self.frame_type,
+            samples=np.array(self.frame),
+            prefix=cfg.prefix,
+            start_cycle=self.frame_start_cycle,
+            last_cycle=cycle,
+            start_count=self.frame_start_count,
+        )
+        self.sent.append(sent)
+        self.in_symbol = False
+        self.frame = []
+        return sent
+
+    def post(self, sent):
+        """Accept a framed symbol: number it, derotate it and predict its record."""
+        cfg = self.active
+        sent.accepted = True
+        self.count(SYMBOL_ACCEPTED)
+        useful = sent.samples[cfg.prefix:]
+        peak = int(max(np.max(np.abs(useful.real)), np.max(np.abs(useful.imag))))
+
+        if self.restart:
+            phase_mark = 0
+        else:
+            distance = (sent.start_count - self.count_mark) % PHASE_MODULUS
+            phase_mark = (self.phase_mark + self.frequency * distance) % PHASE_MODULUS
+        if self.frequency_pending is not None:
+            self.frequency = self.frequency_pending
+            self.frequency_pending = None
+        self.phase_mark = phase_mark
+        self.count_mark = sent.start_count
+        self.restart = False
+
+        bins, unwindowed = record_spectrum(useful, self.frequency, phase_mark, cfg.prefix, cfg.order)
+        exponent, unwindowed_peak = expected_exponent(unwindowed)
+        record = ExpectedRecord(
+            channel=self.channel,
+            symbol=self.symbol_number,
+            type=sent.type,
+            points=cfg.points,
+            order=cfg.order,
+            shift=norm_shift(peak),
+            bins=bins,
+            unwindowed_peak=unwindowed_peak,
+            exponent=exponent,
+            start_cycle=sent.start_cycle,
+            last_cycle=sent.last_cycle,
+            start_count=sent.start_count,
+            frequency=self.frequency,
+        )
+        self.symbol_number = (self.symbol_number + 1) & 0xFFFF
+        self.expected.append(record)
+        return record
+
+
+def derotate(useful, frequency, phase_mark, prefix):
+    n = np.arange(len(useful), dtype=np.int64)
+    frequency = int(frequency) % PHASE_MODULUS
+    phase0 = (phase_mark + frequency * prefix) % PHASE_MODULUS
+    phase = (phase0 + frequency * n) % PHASE_MODULUS
+    return useful * np.exp(-2j * np.pi * phase / PHASE_MODULUS)
+
+
+def record_spectrum(useful, frequency, phase_mark, prefix, order):
+    """Windowed and plain DFT of the derotated useful part, double precision."""
+    rotated = derotate(np.asarray(useful, dtype=complex), frequency, phase_mark, prefix)
+    points = len(rotated)
+    windowed = np.fft.fft(rotated * time_window(points, order))
+    return windowed, np.fft.fft(rotated)
+
+
+class Model:
+    """Whole-block model: per-channel ingress, commit and apply, credits and record prediction.
+
+    Beats enter through beat() in stream order with their transfer cycle. A framed symbol is
+    accepted (posted) unless accept_hook says otherwise; the scoreboard reads the expected
+    records from channels[c].expected.
+    """
+
+    def __init__(self, num_channels=NUM_CHANNELS, total_granules=TOTAL_GRANULES):
+        self.num_channels = num_channels
+        self.total_granules = total_granules
+        self.channels = [ChannelModel(c) for c in range(num_channels)]
+        self.accept_hook = None
+
+    def reset(self):
+        self.channels = [ChannelModel(c) for c in range(self.num_channels)]
+
+    def beat(self, cycle, channel, data, user):
+        model = self.channels[channel] if channel < self.num_channels else None
+        if model is None:
+            return None
+        sent = model.beat(cycle, data, user)
+        if sent is None:
+            return None
+        if self.accept_hook is not None and not self.accept_hook(sent):
+            return sent
+        model.post(sent)
+        return sent
+
+    def committed_rate(self, skip):
+        total = 0
+        for c, model in enumerate(self.channels):
+            if c == skip:
+                continue
+            active = model.active.rate if model.active.enable else 0
+            pending = model.pending.rate if model.pending is not None and model.pending.enable else 0
+            total += max(active, pending)
+        return total
+
+    def used_granules(self):
+        return sum(m.active.granules() for m in self.channels if m.active.enable)
+
+    def commit(self, channel, config, cycle, draining=False):
+        """Check a commit as the register block does and apply or hold it; returns the reason."""
+        model = self.channels[channel]
+        if not config.range_ok():
+            return REASON_RANGE
+        if not config.enable:
+            model.pending = None
+            model.apply(config, cycle)
+            return REASON_NONE
+        if model.pending is not None:
+            return REASON_PENDING
+        if self.committed_rate(channel) + config.rate > 65536:
+            return REASON_RATE
+        new_ring = not model.active.enable or config.granules() != model.active.granules()
+        if new_ring and draining:
+            return REASON_DRAINING
+        if new_ring and config.granules() > self.total_granules - self.used_granules():
+            return REASON_MEMORY
+        if not model.active.enable:
+            model.apply(config, cycle)
+        else:
+            model.pending = replace(config)
+        return REASON_NONE
+
+    def credit_load(self, channel, value):
+        self.channels[channel].credits = value & 0xFF
+
+    def credit_transfer(self, channel, count):
+        model = self.channels[channel]
+        total = model.credits + count
+        if total > 255:
+            model.count(CREDIT_OVERFLOW)
+            total = 255
+        model.credits = total
+
+    def record_sent(self, channel):
+        model = self.channels[channel]
+        model.count(RECORD_SENT)
+        model.credits = max(0, model.credits - 1)

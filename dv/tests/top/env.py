@@ -1,0 +1,938 @@
+"""Drivers, monitors, equalizer model and scoreboard for the mcf_top testbench."""
+
+import logging
+import os
+import random
+import sys
+from collections import deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import warnings
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from model import mcf_model as mm  # noqa: E402
+
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext.axi")
+
+PERIOD_PS = 2034
+SQNR_LIMIT_DB = 70.0
+
+# Global registers
+REG_ID = 0x0000
+REG_PARAMS = 0x0004
+REG_CONTROL = 0x0008
+REG_IRQ_ENABLE = 0x000C
+REG_IRQ_STATUS = 0x0010
+REG_FREE_GRANULES = 0x0014
+REG_TOTAL_RATE = 0x0018
+REG_RESERVE_TIMEOUT = 0x001C
+REG_PERF_READY = 0x0020
+REG_PERF_BUSY = 0x0024
+
+# Channel registers, offsets from channel_base(c)
+CH_CONFIG = 0x00
+CH_PREFIX = 0x04
+CH_RATE = 0x08
+CH_DEPTH = 0x0C
+CH_ACQ_CONFIG = 0x10
+CH_ACQ_THRESHOLD = 0x14
+CH_TRACK_CONFIG = 0x18
+CH_TRACK_GAINS = 0x1C
+CH_TRACK_LIMITS = 0x20
+CH_TRACK_FLOOR = 0x24
+CH_COMMIT = 0x28
+CH_STATUS = 0x2C
+CH_NCO_FREQUENCY = 0x30
+CH_NCO_CURRENT = 0x34
+CH_CREDIT = 0x38
+CH_EVENT = 0x3C
+CH_ACTIVE_CONFIG = 0x40
+CH_ACTIVE_PREFIX = 0x44
+CH_ACTIVE_RATE = 0x48
+CH_RING = 0x4C
+CH_RESULT = 0x60
+CH_COUNTER = 0x80
+
+STATUS_PENDING = 1 << 0
+STATUS_CHECKING = 1 << 1
+STATUS_DRAINING = 1 << 5
+STATUS_ENABLED = 1 << 8
+
+
+def watchdog(cycles):
+    """cocotb.test arguments that fail a test once it has run for cycles clock periods."""
+    return {"timeout_time": cycles * PERIOD_PS, "timeout_unit": "ps"}
+
+
+def channel_base(channel):
+    return 0x1000 + 0x100 * channel
+
+
+def table_base(channel):
+    return 0x2000 + 0x100 * channel
+
+
+def status_reason(status):
+    return (status >> 2) & 7
+
+
+def cycle_now():
+    """Cycle number of the current simulation time (one cycle per PERIOD_PS)."""
+    return int(get_sim_time("ps")) // PERIOD_PS
+
+
+def signed(value, width):
+    return value - ((value >> (width - 1)) & 1) * (1 << width)
+
+
+def decode_beats(words):
+    """Bins of a record from its 96-bit output words: {Q(2k+1), I(2k+1), Q(2k), I(2k)}."""
+    mask = (1 << 24) - 1
+    bins = np.empty(2 * len(words), dtype=complex)
+    for k, word in enumerate(words):
+        fields = [signed((word >> (24 * i)) & mask, 24) for i in range(4)]
+        bins[2 * k] = complex(fields[0], fields[1])
+        bins[2 * k + 1] = complex(fields[2], fields[3])
+    return bins
+
+
+def encode_bins(bins):
+    """Inverse of decode_beats, for self-checks of the testbench."""
+    mask = (1 << 24) - 1
+    values = [int(v) & mask for b in bins for v in (b.real, b.imag)]
+    return [sum(values[4 * k + i] << (24 * i) for i in range(4)) for k in range(len(bins) // 2)]
+
+
+@dataclass
+class Beat:
+    data: int
+    user: int
+    symbol: object = None
+    last: bool = False
+
+
+@dataclass
+class StreamSymbol:
+    """A symbol queued on one channel of the sample stream; cycles are filled in as it is driven."""
+
+    channel: int
+    type: int
+    samples: np.ndarray
+    prefix: int
+    start_cycle: int = None
+    last_cycle: int = None
+    sent: object = None
+
+
+class ChannelStream:
+    """Pacing state of one channel on the shared input stream."""
+
+    def __init__(self, channel, interval, overdrive=False):
+        self.channel = channel
+        self.interval = interval
+        self.overdrive = overdrive
+        self.queue = deque()
+        self.next_due = 0.0
+
+
+class SampleSource:
+    """Drives s_axis with per-channel paced beats.
+
+    Each channel has its own pacing interval in cycles per beat (2 / samples per cycle). At most
+    one beat goes out per cycle: among channels whose next beat is due, the earliest due wins and
+    ties go to the lower channel. An overdriving channel sends whenever no conforming beat is due.
+    Every transferred beat is passed to the listeners as (cycle, channel, data, user).
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.streams = {}
+        self.listeners = []
+        self.paused = False
+        self.beats_sent = 0
+        self.dropping = False
+        self.wake = Event()
+        self.idle = Event()
+        self.idle.set()
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tdest.value = 0
+        dut.s_axis_tuser.value = 0
+
+    def set_rate(self, channel, samples_per_cycle, overdrive=False):
+        """Pace channel at samples_per_cycle; overdrive=True sends a beat in every free cycle."""
+        interval = 1.0 if overdrive else 2.0 / samples_per_cycle
+        stream = self.streams.get(channel)
+        if stream is None:
+            self.streams[channel] = ChannelStream(channel, interval, overdrive)
+        else:
+            stream.interval = interval
+            stream.overdrive = overdrive
+
+    def send_symbol(self, channel, samples, symbol_type=mm.TYPE_DATA, prefix=0):
+        """Queue one symbol: samples are the N useful complex integer samples; the prefix is
+        taken from their end (prefix samples, even). Returns the StreamSymbol."""
+        samples = np.asarray(samples)
+        full = np.concatenate([samples[len(samples) - prefix:], samples]) if prefix else samples
+        symbol = StreamSymbol(channel, symbol_type, full, prefix)
+        words = mm.pack_samples(full)
+        beats = [Beat(w, 0, symbol) for w in words]
+        beats[0].user = 1 | (symbol_type << 1)
+        beats[-1].last = True
+        self._enqueue(channel, beats)
+        return symbol
+
+    def send_beats(self, channel, words, user=0):
+        """Queue raw 64-bit words with a fixed tuser (idle beats, broken symbols)."""
+        self._enqueue(channel, [Beat(int(w), user) for w in words])
+
+    def _enqueue(self, channel, beats):
+        stream = self.streams[channel]
+        if not stream.queue:
+            stream.next_due = max(stream.next_due, float(cycle_now()))
+        stream.queue.extend(beats)
+        self.idle.clear()
+        self.wake.set()
+
+    def flush(self):
+        """Drop every queued beat and the beat on the bus (used with reset)."""
+        for stream in self.streams.values():
+            stream.queue.clear()
+        self.dropping = True
+        self.idle.set()
+
+    def pending(self, channel=None):
+        if channel is None:
+            return sum(len(s.queue) for s in self.streams.values())
+        return len(self.streams[channel].queue)
+
+    def _pick(self, now):
+        best = None
+        spare = None
+        for stream in self.streams.values():
+            if not stream.queue:
+                continue
+            if stream.overdrive:
+                if spare is None:
+                    spare = stream
+                continue
+            if stream.next_due <= now and (best is None or stream.next_due < best.next_due):
+                best = stream
+        return best if best is not None else spare
+
+    async def run(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            now = cycle_now()
+            if self.dropping:
+                current = None
+                self.dropping = False
+            if current is not None and int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+                stream, beat = current
+                if beat.symbol is not None:
+                    if beat.user & 1:
+                        beat.symbol.start_cycle = now
+                    if beat.last:
+                        beat.symbol.last_cycle = now
+                self.beats_sent += 1
+                for listener in self.listeners:
+                    listener(now, stream.channel, beat.data, beat.user)
+                current = None
+            if current is None and not self.paused:
+                stream = self._pick(now + 1)
+                if stream is not None:
+                    beat = stream.queue.popleft()
+                    stream.next_due += stream.interval
+                    current = (stream, beat)
+                    dut.s_axis_tdata.value = beat.data
+                    dut.s_axis_tdest.value = stream.channel
+                    dut.s_axis_tuser.value = beat.user
+                    dut.s_axis_tvalid.value = 1
+            if current is None:
+                dut.s_axis_tvalid.value = 0
+                if self.pending() == 0:
+                    self.idle.set()
+                    self.wake.clear()
+                    await self.wake.wait()
+                    continue
+                due = min(s.next_due for s in self.streams.values() if s.queue)
+                if due > now + 2:
+                    await ClockCycles(dut.clk, int(due - now) - 2)
+
+
+class CreditSource:
+    """Drives s_axis_credit with queued (channel, count) transfers, one per accepted cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.queue = deque()
+        self.listeners = []
+        self.wake = Event()
+        self.dropping = False
+        self.presenting = False
+        dut.s_axis_credit_tvalid.value = 0
+        dut.s_axis_credit_tdata.value = 0
+        dut.s_axis_credit_tdest.value = 0
+
+    def send(self, channel, count=1):
+        self.queue.append((channel, count))
+        self.wake.set()
+
+    def flush(self):
+        """Drop every queued transfer and the one on the bus (used with a reset of the whole system)."""
+        self.queue.clear()
+        self.dropping = True
+        self.wake.set()
+
+    def busy(self):
+        """True while a transfer is queued or waits on the bus."""
+        return bool(self.queue) or self.presenting
+
+    async def run(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if self.dropping:
+                current = None
+                self.dropping = False
+            if current is not None and int(dut.s_axis_credit_tvalid.value) and int(dut.s_axis_credit_tready.value):
+                for listener in self.listeners:
+                    listener(cycle_now(), *current)
+                current = None
+            self.presenting = current is not None or bool(self.queue)
+            if current is None and self.queue:
+                current = self.queue.popleft()
+                dut.s_axis_credit_tdest.value = current[0]
+                dut.s_axis_credit_tdata.value = current[1]
+                dut.s_axis_credit_tvalid.value = 1
+            elif current is None:
+                dut.s_axis_credit_tvalid.value = 0
+                self.wake.clear()
+                await self.wake.wait()
+
+
+@dataclass
+class Record:
+    """One output record as seen on m_axis; bins are the raw 24-bit values, value = bins * 2^exponent."""
+
+    channel: int
+    symbol: int
+    type: int
+    exponent: int
+    bins: np.ndarray
+    first_cycle: int
+    last_cycle: int
+    errors: list = field(default_factory=list)
+
+    @property
+    def points(self):
+        return len(self.bins)
+
+    @property
+    def value(self):
+        return self.bins * (2.0**self.exponent)
+
+
+class RecordMonitor:
+    """Samples m_axis every cycle, drives m_axis_tready and assembles records at tlast.
+
+    ready_probability sets the chance of tready being high in a cycle (1.0 = no backpressure).
+    Listeners get each finished Record. Protocol faults inside a record (tdest or tuser changing,
+    tvalid dropped before the handshake) are put in protocol_errors.
+    """
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_probability = 1.0
+        self.listeners = []
+        self.records = []
+        self.protocol_errors = []
+        self.beats = []
+        self.first_cycle = None
+        self.header = None
+        self.last_data = None
+        dut.m_axis_tready.value = 1
+
+    def discard_partial(self):
+        self.beats = []
+        self.header = None
+        self.last_data = None
+
+    async def run(self):
+        dut = self.dut
+        waiting = None
+        while True:
+            await RisingEdge(dut.clk)
+            now = cycle_now()
+            if not int(dut.rst_n.value):
+                waiting = None
+                self.discard_partial()
+                continue
+            valid = int(dut.m_axis_tvalid.value)
+            ready = int(dut.m_axis_tready.value)
+            if valid:
+                data = dut.m_axis_tdata.value.to_unsigned()
+                dest = int(dut.m_axis_tdest.value)
+                user = dut.m_axis_tuser.value.to_unsigned()
+                last = int(dut.m_axis_tlast.value)
+                word = (data, dest, user, last)
+                if waiting is not None and waiting != word:
+                    self.protocol_errors.append(f"cycle {now}: m_axis payload changed while tvalid waited")
+                waiting = None if ready else word
+                if ready:
+                    self._take(now, data, dest, user, last)
+            elif waiting is not None:
+                self.protocol_errors.append(f"cycle {now}: m_axis tvalid dropped before tready")
+                waiting = None
+            probability = self.ready_probability
+            dut.m_axis_tready.value = 1 if probability >= 1.0 or self.rng.random() < probability else 0
+
+            # Sleep while idle: with tvalid low after this edge no transfer can happen at the next one
+            if waiting is None:
+                await ReadOnly()
+                if not int(dut.m_axis_tvalid.value):
+                    await RisingEdge(dut.m_axis_tvalid)
+
+    def _take(self, now, data, dest, user, last):
+        if not self.beats:
+            self.first_cycle = now
+            self.header = (dest, user)
+        elif (dest, user) != self.header:
+            self.protocol_errors.append(
+                f"cycle {now}: tdest/tuser changed inside a record ({self.header} to {(dest, user)})"
+            )
+        self.beats.append(data)
+        if not last:
+            return
+        bins = decode_beats(self.beats)
+        dest, user = self.header
+        record = Record(
+            channel=dest,
+            symbol=user & 0xFFFF,
+            type=(user >> 16) & 3,
+            exponent=signed((user >> 18) & 0xFF, 8),
+            bins=bins,
+            first_cycle=self.first_cycle,
+            last_cycle=now,
+        )
+        self.beats = []
+        self.header = None
+        self.records.append(record)
+        for listener in self.listeners:
+            listener(record)
+
+
+class Equalizer:
+    """Downstream equalizer model: holds the credits it granted and returns one per record.
+
+    grant(c, n) is bookkeeping for credits the host loaded through CREDIT. A record that arrives
+    while the equalizer believes the block holds no credit of that channel is an error. A
+    withheld channel keeps its returns until release(c).
+    """
+
+    def __init__(self, credit_source, seed=2, delay=(1, 40)):
+        self.credit_source = credit_source
+        self.rng = random.Random(seed)
+        self.delay = delay
+        self.held = [0] * mm.NUM_CHANNELS
+        self.withheld = set()
+        self.owed = [0] * mm.NUM_CHANNELS
+        self.errors = []
+        self.returns = deque()
+        self.wake = Event()
+
+    def reset(self):
+        self.held = [0] * mm.NUM_CHANNELS
+        self.owed = [0] * mm.NUM_CHANNELS
+        self.returns.clear()
+
+    def grant(self, channel, count):
+        self.held[channel] = count
+
+    def withhold(self, channel):
+        self.withheld.add(channel)
+
+    def release(self, channel):
+        self.withheld.discard(channel)
+        while self.owed[channel]:
+            count = min(self.owed[channel], 8)
+            self.owed[channel] -= count
+            self.held[channel] += count
+            self.credit_source.send(channel, count)
+
+    def on_record(self, record):
+        if self.held[record.channel] <= 0:
+            self.errors.append(f"channel {record.channel} symbol {record.symbol}: record sent without a credit")
+        self.held[record.channel] -= 1
+        if record.channel in self.withheld:
+            self.owed[record.channel] += 1
+        else:
+            self.returns.append((cycle_now() + self.rng.randint(*self.delay), record.channel))
+            self.wake.set()
+
+    async def run(self, clk):
+        while True:
+            if not self.returns:
+                self.wake.clear()
+                await self.wake.wait()
+            await RisingEdge(clk)
+            now = cycle_now()
+            while self.returns and self.returns[0][0] <= now:
+                _, channel = self.returns.popleft()
+                if channel in self.withheld:
+                    self.owed[channel] += 1
+                    continue
+                self.held[channel] += 1
+                self.credit_source.send(channel, 1)
+
+
+class Scoreboard:
+    """Checks every record against the model.
+
+    Channel check modes: "exact" (records are the model's accepted symbols, one for one, in
+    order, bins within SQNR_LIMIT_DB), "subsequence" (records match an in-order subsequence of
+    the framed symbols, for channels whose acceptance depends on policing or overrun timing; the
+    frequency must stay 0 there), and "order" (symbol numbers and count only, for automatic
+    channels whose NCO the block itself writes). latency_channels get the 2T + 5 us check.
+    """
+
+    def __init__(self, model, log):
+        self.model = model
+        self.log = log
+        self.mode = {}
+        self.latency_channels = set()
+        self.errors = []
+        self.records = [[] for _ in range(model.num_channels)]
+        self.next_symbol = [0] * model.num_channels
+        self.candidates = [0] * model.num_channels
+        self.sqnr = []
+        self.latency = []
+        self.worst_margin = None
+
+    def set_mode(self, channel, mode, latency=False):
+        self.mode[channel] = mode
+        self.model.channels[channel].police = mode != "subsequence"
+        if mode != "exact":
+            self.model.channels[channel].expected.clear()
+        if latency:
+            self.latency_channels.add(channel)
+        else:
+            self.latency_channels.discard(channel)
+
+    def reset(self):
+        self.mode = {}
+        self.latency_channels = set()
+        self.records = [[] for _ in range(self.model.num_channels)]
+        self.next_symbol = [0] * self.model.num_channels
+        self.candidates = [0] * self.model.num_channels
+
+    def _error(self, text):
+        self.errors.append(text)
+        self.log.error(text)
+
+    def on_record(self, record):
+        c = record.channel
+        if c >= self.model.num_channels:
+            self._error(f"record for channel {c} beyond NUM_CHANNELS")
+            return
+        mode = self.mode.get(c, "exact")
+        self.records[c].append(record)
+        tag = f"channel {c} record {record.symbol}"
+        if record.symbol != self.next_symbol[c]:
+            self._error(f"{tag}: symbol number {record.symbol}, expected {self.next_symbol[c]}")
+        self.next_symbol[c] = (record.symbol + 1) & 0xFFFF
+        channel_model = self.model.channels[c]
+        if mode == "order":
+            return
+        if mode == "subsequence":
+            self._match_subsequence(record, channel_model, tag)
+            return
+        if not channel_model.expected:
+            self._error(f"{tag}: record with no accepted symbol left")
+            return
+        expected = channel_model.expected.popleft()
+        self.check(record, expected, tag)
+
+    def _match_subsequence(self, record, channel_model, tag):
+        sent = channel_model.sent
+        while self.candidates[record.channel] < len(sent):
+            candidate = sent[self.candidates[record.channel]]
+            self.candidates[record.channel] += 1
+            if len(candidate.samples) - candidate.prefix != record.points:
+                continue
+            useful = candidate.samples[candidate.prefix:]
+            bins, unwindowed = mm.record_spectrum(useful, 0, 0, candidate.prefix, channel_model.active.order)
+            if mm.sqnr_db(bins, record.value) >= SQNR_LIMIT_DB:
+                candidate.accepted = True
+                return
+        self._error(f"{tag}: matches no remaining framed symbol of its channel")
+
+    def check(self, record, expected, tag):
+        ok = True
+        if record.points != expected.points:
+            self._error(f"{tag}: {record.points} bins, expected {expected.points}")
+            return False
+        if record.type != expected.type:
+            self._error(f"{tag}: type {record.type}, expected {expected.type}")
+            ok = False
+        if expected.symbol != record.symbol:
+            self._error(f"{tag}: model numbers this symbol {expected.symbol}")
+            ok = False
+        if expected.exponent is None:
+            zero_exponent = -expected.shift - mm.OUTPUT_PEAK_MSB
+            if np.any(record.bins != 0) or record.exponent != zero_exponent:
+                self._error(f"{tag}: all-zero symbol gave exponent {record.exponent}, nonzero bins")
+                ok = False
+        else:
+            ratio = expected.unwindowed_peak / 2.0 ** (expected.exponent + mm.OUTPUT_PEAK_MSB)
+            near_edge = ratio < 1.001 or ratio > 1.998
+            if record.exponent != expected.exponent and not (near_edge and abs(record.exponent - expected.exponent) == 1):
+                self._error(f"{tag}: exponent {record.exponent}, expected {expected.exponent}")
+                ok = False
+            sqnr = mm.sqnr_db(expected.bins, record.value)
+            self.sqnr.append((record.channel, record.points, expected.order, sqnr))
+            if sqnr < SQNR_LIMIT_DB:
+                self._error(f"{tag}: SQNR {sqnr:.1f} dB (N {record.points}, order {expected.order})")
+                ok = False
+        if record.channel in self.latency_channels:
+            latency = record.last_cycle - expected.last_cycle
+            bound = mm.latency_bound(expected.period)
+            self.latency.append((record.channel, latency, bound))
+            margin = bound - latency
+            if self.worst_margin is None or margin < self.worst_margin[0]:
+                self.worst_margin = (margin, record.channel, record.symbol, latency, bound)
+            if latency > bound:
+                self._error(f"{tag}: left {latency} cycles after its last sample, bound {bound}")
+                ok = False
+        return ok
+
+    def missing(self, channel):
+        if self.mode.get(channel, "exact") != "exact":
+            return 0
+        return len(self.model.channels[channel].expected)
+
+
+@dataclass
+class ChannelSetup:
+    """Host view of one channel for configure(): register fields plus stream pacing."""
+
+    size: int = 0
+    order: int = 0
+    prefix: int = 0
+    rate: int = 16384
+    depth: int = 128
+    mode: int = 0
+    enable: bool = True
+    acq_pilots: list = field(default_factory=list)
+    acq_range: int = 0
+    detect_threshold: int = 0x2000
+    split_threshold: int = 0x8000
+    track_pilots: list = field(default_factory=list)
+    lock_count: int = 3
+    loss_count: int = 3
+    gains: int = 0x0400_2000
+    limits: int = 0x4000_0800
+    floor: int = 0
+
+    def config(self):
+        return mm.ChannelConfig(
+            enable=self.enable,
+            mode=self.mode,
+            size=self.size,
+            order=self.order,
+            prefix=self.prefix,
+            rate=self.rate,
+            depth=self.depth,
+            acq_pilots=list(self.acq_pilots),
+            acq_range=self.acq_range,
+            detect_threshold=self.detect_threshold,
+            split_threshold=self.split_threshold,
+            track_pilots=list(self.track_pilots),
+            lock_count=self.lock_count,
+            loss_count=self.loss_count,
+        )
+
+
+class TopEnv:
+    """Testbench around mcf_top: clock, reset, host access, sample and credit streams, monitor,
+    equalizer, model and scoreboard, all wired together.
+
+    Typical use::
+
+        env = TopEnv(dut, seed=5)
+        await env.start()
+        await env.configure(0, ChannelSetup(size=0, order=1))
+        await env.load_credit(0, 8)
+        env.source.send_symbol(0, samples)
+        await env.drain()
+        await env.finish()
+    """
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.seed = seed
+        self.log = dut._log
+        self.rng = np.random.default_rng(seed)
+        self.model = mm.Model()
+        self.source = SampleSource(dut)
+        self.credits = CreditSource(dut)
+        self.monitor = RecordMonitor(dut, seed + 1000)
+        self.equalizer = Equalizer(self.credits, seed + 2000)
+        self.scoreboard = Scoreboard(self.model, self.log)
+        self.source.listeners.append(self.model.beat)
+        self.model.accept_hook = lambda sent: self.scoreboard.mode.get(sent.channel, "exact") == "exact"
+        self.credits.listeners.append(lambda cycle, channel, count: self.model.credit_transfer(channel, count))
+        self.monitor.listeners.append(self._on_record)
+        self.setups = {}
+        self.axil = None
+        dut.rst_n.value = 0
+
+    def _on_record(self, record):
+        self.equalizer.on_record(record)
+        if record.channel < self.model.num_channels:
+            self.model.record_sent(record.channel)
+        self.scoreboard.on_record(record)
+
+    async def start(self, reset_cycles=16):
+        """Start the clock and every driver and monitor, then reset the block."""
+        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
+        self.axil = AxiLiteMaster(
+            AxiLiteBus.from_prefix(self.dut, "s_axil"), self.dut.clk, self.dut.rst_n, reset_active_level=False
+        )
+        if not os.environ.get("MCF_LOG_HOST"):
+            for interface in (self.axil.write_if, self.axil.read_if):
+                interface.log.setLevel(logging.WARNING)
+        cocotb.start_soon(self.source.run())
+        cocotb.start_soon(self.credits.run())
+        cocotb.start_soon(self.monitor.run())
+        cocotb.start_soon(self.equalizer.run(self.dut.clk))
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=16, equalizer_too=True):
+        """Synchronous reset; traffic, credits and model state are voided with it. With
+        equalizer_too=False the equalizer and its credit stream keep their state, as when the
+        block alone is reset: a transfer waiting on the bus then goes in after the reset."""
+        self.dut.rst_n.value = 0
+        self.source.flush()
+        if equalizer_too:
+            self.credits.flush()
+        await ClockCycles(self.dut.clk, cycles)
+        self.model.reset()
+        self.scoreboard.reset()
+        self.monitor.discard_partial()
+        if equalizer_too:
+            self.equalizer.reset()
+        self.setups = {}
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    # Host access
+    async def write(self, address, value):
+        """32-bit AXI4-Lite write, all strobes; returns the response code (0 OKAY, 2 SLVERR)."""
+        response = await self.axil.write(address, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(response.resp)
+
+    async def read(self, address):
+        response = await self.axil.read(address, 4)
+        return int.from_bytes(response.data, "little")
+
+    async def counter(self, channel, index):
+        return (await self.read(channel_base(channel) + CH_COUNTER + 4 * index)) & 0xFFFF
+
+    async def counters(self, channel):
+        return [await self.counter(channel, k) for k in range(mm.COUNTERS)]
+
+    async def configure(self, channel, setup, pace=True, expect_reason=mm.REASON_NONE, timeout=400, credits=None):
+        """Write the shadow registers and pilot tables of channel, commit, wait for the check and
+        (for an accepted enable of a disabled channel) for ENABLED. The model takes the same
+        commit. pace=True also sets the stream pacing to the configured rate. credits, if given,
+        is loaded through CREDIT before the commit. Returns STATUS."""
+        base = channel_base(channel)
+        if credits is not None:
+            await self.load_credit(channel, credits)
+        config_word = int(setup.enable) | (setup.mode << 1) | (setup.size << 2) | (setup.order << 4)
+        await self.write(base + CH_CONFIG, config_word)
+        await self.write(base + CH_PREFIX, setup.prefix)
+        await self.write(base + CH_RATE, setup.rate)
+        await self.write(base + CH_DEPTH, setup.depth)
+        await self.write(base + CH_ACQ_CONFIG, len(setup.acq_pilots) | (setup.acq_range << 8))
+        await self.write(base + CH_ACQ_THRESHOLD, setup.detect_threshold | (setup.split_threshold << 16))
+        await self.write(
+            base + CH_TRACK_CONFIG, len(setup.track_pilots) | (setup.lock_count << 8) | (setup.loss_count << 12)
+        )
+        await self.write(base + CH_TRACK_GAINS, setup.gains)
+        await self.write(base + CH_TRACK_LIMITS, setup.limits)
+        await self.write(base + CH_TRACK_FLOOR, setup.floor)
+        for i, position in enumerate(setup.acq_pilots):
+            await self.write(table_base(channel) + 4 * i, position)
+        for i, position in enumerate(setup.track_pilots):
+            await self.write(table_base(channel) + 0x80 + 4 * i, position)
+
+        was_enabled = self.model.channels[channel].active.enable
+        await self.write(base + CH_COMMIT, 1)
+        status = STATUS_CHECKING
+        for _ in range(timeout):
+            status = await self.read(base + CH_STATUS)
+            if not status & STATUS_CHECKING:
+                break
+        if status & STATUS_CHECKING:
+            raise AssertionError(f"channel {channel}: commit check did not finish")
+        reason = status_reason(status)
+        model_reason = self.model.commit(channel, setup.config(), cycle_now())
+        if reason != expect_reason or model_reason != expect_reason:
+            raise AssertionError(
+                f"channel {channel}: commit reason {reason}, model {model_reason}, expected {expect_reason}"
+            )
+        if reason == mm.REASON_NONE and setup.enable and not was_enabled and not status & STATUS_ENABLED:
+            raise AssertionError(f"channel {channel}: accepted enable but STATUS.ENABLED is low ({status:#x})")
+        if reason == mm.REASON_NONE and setup.enable and not was_enabled:
+            self.scoreboard.next_symbol[channel] = 0
+        self.setups[channel] = setup
+        if pace and setup.enable:
+            self.source.set_rate(channel, setup.rate / 65536)
+        return status
+
+    async def set_frequency(self, channel, value):
+        """Host NCO write. The model takes it at the channel's next accepted symbol, so call it only
+        while the channel has no symbol posted and not yet dispatched (for example after its last
+        record arrived and before its next symbol's last beat)."""
+        if self.model.channels[channel].expected:
+            raise AssertionError(f"channel {channel}: frequency write with records still outstanding")
+        await self.write(channel_base(channel) + CH_NCO_FREQUENCY, value)
+        self.model.channels[channel].host_frequency(value)
+
+    async def load_credit(self, channel, count):
+        """Load the channel's credit count through CREDIT; the equalizer accounts for them."""
+        await self.write(channel_base(channel) + CH_CREDIT, count)
+        self.model.credit_load(channel, count)
+        self.equalizer.grant(channel, count)
+
+    async def drain(self, timeout_cycles=200000, channels=None):
+        """Wait until the stream queues are empty and every exact channel's expected records
+        arrived (or timeout_cycles passed); returns True when all arrived."""
+        start = cycle_now()
+        while cycle_now() - start < timeout_cycles:
+            if self.source.pending() == 0:
+                waiting = [c for c in (channels or range(self.model.num_channels)) if self.scoreboard.missing(c)]
+                if not waiting:
+                    return True
+            await ClockCycles(self.dut.clk, 64)
+        return False
+
+    async def wait_records(self, channel, count, timeout_cycles=100000):
+        """Wait until channel has delivered count records since reset; returns True if it did."""
+        start = cycle_now()
+        while len(self.scoreboard.records[channel]) < count:
+            if cycle_now() - start > timeout_cycles:
+                return False
+            await ClockCycles(self.dut.clk, 16)
+        return True
+
+    async def disable(self, channel, wait_drained=True, timeout=20000):
+        """Commit ENABLE = 0 (applied at once) once the channel's queued beats are out, and
+        optionally wait until the old ring drained."""
+        while channel in self.source.streams and self.source.pending(channel):
+            await ClockCycles(self.dut.clk, 16)
+        await self.configure(channel, ChannelSetup(enable=False), pace=False)
+        start = cycle_now()
+        while wait_drained:
+            status = await self.read(channel_base(channel) + CH_STATUS)
+            if not status & STATUS_DRAINING:
+                break
+            if cycle_now() - start > timeout:
+                raise AssertionError(f"channel {channel}: ring still draining after disable")
+            await ClockCycles(self.dut.clk, 32)
+
+    async def finish(self, counter_channels=None, check_counters=True):
+        """Final checks: no record missing, no protocol or credit fault, and for exact channels
+        the block's event counters equal the model's. Raises AssertionError listing every fault."""
+        dump = os.environ.get("MCF_DUMP")
+        if dump:
+            import pickle
+
+            with open(dump, "wb") as handle:
+                pickle.dump({"records": self.monitor.records, "sent": [m.sent for m in self.model.channels]}, handle)
+        faults = list(self.scoreboard.errors) + list(self.monitor.protocol_errors) + list(self.equalizer.errors)
+        for c in range(self.model.num_channels):
+            missing = self.scoreboard.missing(c)
+            if missing:
+                first = self.model.channels[c].expected[0]
+                faults.append(f"channel {c}: {missing} accepted symbols without a record (first {first.symbol})")
+        if check_counters:
+            for c in counter_channels if counter_channels is not None else self.setups:
+                seen = await self.counters(c)
+                mode = self.scoreboard.mode.get(c, "exact")
+                expected = self.model.channels[c].counters
+                records = len(self.scoreboard.records[c])
+                if seen[mm.RECORD_SENT] != records:
+                    faults.append(f"channel {c}: RECORD_SENT {seen[mm.RECORD_SENT]}, records seen {records}")
+                if mode == "exact":
+                    for k in range(mm.DISCARD_OVERRUN + 2):
+                        if seen[k] != expected[k]:
+                            faults.append(f"channel {c}: counter {k} is {seen[k]}, model {expected[k]}")
+                elif seen[mm.SYMBOL_ACCEPTED] != records:
+                    faults.append(f"channel {c}: SYMBOL_ACCEPTED {seen[mm.SYMBOL_ACCEPTED]}, records {records}")
+                framed = len(self.model.channels[c].sent)
+                if mode == "order" and records != framed:
+                    faults.append(f"channel {c}: {records} records for {framed} conforming symbols")
+                if mode == "subsequence":
+                    lost = seen[mm.DISCARD_POLICED] + seen[mm.DISCARD_OVERRUN] + seen[mm.DISCARD_SHORT]
+                    if records + lost != framed:
+                        faults.append(f"channel {c}: {framed} symbols framed, {records} records, {lost} discards counted")
+        if self.scoreboard.sqnr:
+            values = [s[3] for s in self.scoreboard.sqnr]
+            self.log.info(f"{len(values)} records checked, SQNR min {min(values):.1f} dB, median {np.median(values):.1f} dB")
+        if self.scoreboard.worst_margin is not None:
+            margin, channel, symbol, latency, bound = self.scoreboard.worst_margin
+            self.log.info(f"tightest latency: channel {channel} record {symbol}, {latency} of {bound} cycles")
+        for fault in faults[:40]:
+            self.log.error(fault)
+        assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+# Stimulus
+def qpsk(rng, count):
+    return (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+
+
+def to_samples(signal, peak):
+    """Scale a complex signal so max(|I|, |Q|) is peak LSBs and round to integers."""
+    top = max(np.max(np.abs(signal.real)), np.max(np.abs(signal.imag)))
+    scaled = signal * (peak / top) if top > 0 else signal
+    return np.round(scaled.real) + 1j * np.round(scaled.imag)
+
+
+def data_symbol(rng, points, peak=20000, carriers=None):
+    """Random QPSK on every carrier (or on the listed carriers), time domain."""
+    spectrum = np.zeros(points, dtype=complex)
+    used = np.arange(points) if carriers is None else np.asarray(carriers)
+    spectrum[used] = qpsk(rng, len(used))
+    return to_samples(np.fft.ifft(spectrum), peak)
+
+
+def pilot_symbol(rng, points, pilots, peak=20000):
+    """Sparse pilot symbol: pilots unit-power QPSK at pseudorandom positions with nulls between."""
+    positions = np.sort(rng.choice(np.arange(1, points, 2), size=pilots, replace=False))
+    return data_symbol(rng, points, peak, positions), positions
+
+
+def tone(points, bin_value, peak=20000):
+    n = np.arange(points)
+    return to_samples(np.exp(2j * np.pi * bin_value * n / points), peak)

@@ -1,0 +1,145 @@
+"""Record bins against numpy for every size, window order and signal class, host-tuned NCO."""
+
+import numpy as np
+
+import cocotb
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+from env import ChannelSetup, TopEnv, data_symbol, pilot_symbol, tone, to_samples
+from model import mcf_model as mm
+
+GROUP_RATE = 13104
+CLASSES = ["data", "sparse", "tone", "low", "data"]
+
+
+@CoverPoint("top.bins.size", xf=lambda size, order, kind: size, bins=[0, 1, 2, 3])
+@CoverPoint("top.bins.order", xf=lambda size, order, kind: order, bins=[0, 1, 2, 3, 4])
+@CoverPoint("top.bins.class", xf=lambda size, order, kind: kind, bins=["data", "sparse", "tone", "low"])
+@CoverCross("top.bins.cross", items=["top.bins.size", "top.bins.order", "top.bins.class"])
+def sample_checked(size, order, kind):
+    """Cover point of a record that arrived and passed the scoreboard."""
+
+
+def random_frequency(rng, span=0.02):
+    """NCO word for a random nonzero offset of up to span cycles per sample."""
+    value = 0
+    while value == 0:
+        value = int(round(rng.uniform(-span, span) * 2**32)) % 2**32
+    return value
+
+
+def signal_classes(rng, points):
+    """One symbol of each class: full data, sparse pilots, single tone, low level, full data again."""
+    pilots = int(rng.integers(1, 33))
+    sparse, _ = pilot_symbol(rng, points, pilots, peak=int(rng.integers(4000, 30000)))
+    tone_bin = int(rng.integers(0, points)) + float(rng.choice([0.0, 0.37]))
+    return [
+        (mm.TYPE_DATA, data_symbol(rng, points, peak=28000)),
+        (mm.TYPE_ACQUISITION, sparse),
+        (mm.TYPE_DATA, tone(points, tone_bin, peak=int(rng.integers(1000, 32000)))),
+        (mm.TYPE_TRACKING, data_symbol(rng, points, peak=int(rng.integers(2, 6)))),
+        (mm.TYPE_DATA, data_symbol(rng, points, peak=12000)),
+    ]
+
+
+async def run_group(env, rng, channels, size, prefixes):
+    """Configure channels with window orders 0..4 at one size, send every class with a new
+    frequency and a few idle beats before each symbol, and wait for every record."""
+    points = mm.size_points(size)
+    for order, channel in enumerate(channels):
+        await env.configure(channel, ChannelSetup(size=size, order=order, prefix=prefixes[order], rate=GROUP_RATE, depth=128))
+        await env.load_credit(channel, 4)
+
+    plans = {channel: signal_classes(rng, points) for channel in channels}
+    base = {channel: len(env.scoreboard.records[channel]) for channel in channels}
+    for index in range(len(plans[channels[0]])):
+        for channel in channels:
+            if index != 2:
+                await env.set_frequency(channel, random_frequency(rng))
+            gap = int(rng.integers(0, 12))
+            if gap:
+                env.source.send_beats(channel, rng.integers(0, 2**63, gap))
+            kind, samples = plans[channel][index]
+            env.source.send_symbol(channel, samples, kind, prefixes[channels.index(channel)])
+        for order, channel in enumerate(channels):
+            errors = len(env.scoreboard.errors)
+            done = await env.wait_records(channel, base[channel] + index + 1, timeout_cycles=40 * points + 20000)
+            assert done, f"channel {channel}: record {index} did not arrive"
+            if len(env.scoreboard.errors) == errors:
+                sample_checked(size, order, CLASSES[index])
+
+
+@cocotb.test()
+async def bins_every_size_and_order(dut):
+    env = TopEnv(dut, seed=11)
+    rng = np.random.default_rng(11)
+    await env.start()
+    groups = [list(range(0, 5)), list(range(5, 10))]
+    for step, size in enumerate(range(4)):
+        channels = groups[step % 2]
+        points = mm.size_points(size)
+        prefixes = [0, points // 4, points // 8, 2, points // 16]
+        await run_group(env, rng, channels, size, prefixes)
+        for channel in channels:
+            await env.disable(channel)
+    coverage_db.export_to_yaml("coverage_top_bins.yml")
+    cross = coverage_db["top.bins.cross"]
+    env.log.info(f"size x order x class coverage {cross.coverage} of {cross.size}")
+    await env.finish()
+    assert cross.coverage == cross.size, f"size x order x class: {cross.coverage} of {cross.size} bins passed"
+
+
+@cocotb.test()
+async def nco_phase_continuity(dut):
+    """Large, wrapping and changing frequencies with the input carrying the same offset, so a
+    phase slip shows as a spectrum error. Gaps are idle beats (counted samples) and idle time."""
+    env = TopEnv(dut, seed=12)
+    rng = np.random.default_rng(12)
+    await env.start()
+    points = 256
+    prefix = 32
+    await env.configure(0, ChannelSetup(size=0, order=1, prefix=prefix, rate=16384, depth=64))
+    await env.configure(1, ChannelSetup(size=1, order=0, prefix=0, rate=16384, depth=64))
+    await env.load_credit(0, 2)
+    await env.load_credit(1, 2)
+
+    frequencies = [0x7FFF0000, 0x80010000, 2**32 - 12345, 0x10000000, 0x10000000, 3, 0xF0000000, 0x2AAAAAAA]
+    for index, frequency in enumerate(frequencies):
+        for channel, size in ((0, 0), (1, 1)):
+            n = mm.size_points(size)
+            await env.set_frequency(channel, frequency if channel == 0 else random_frequency(rng, 0.45))
+            if index % 3 == 1:
+                env.source.send_beats(channel, rng.integers(0, 2**63, int(rng.integers(1, 40))))
+            elif index % 3 == 2:
+                await env.cycles(int(rng.integers(1, 300)))
+            kind = [mm.TYPE_DATA, mm.TYPE_TRACKING, mm.TYPE_ACQUISITION][index % 3]
+            env.source.send_symbol(channel, data_symbol(rng, n, peak=25000), kind, prefix if channel == 0 else 0)
+        for channel in (0, 1):
+            assert await env.wait_records(channel, index + 1, 30000), f"channel {channel}: record {index} missing"
+
+    # A disable and enable restarts the phase at zero
+    await env.disable(0)
+    await env.configure(0, ChannelSetup(size=0, order=2, prefix=prefix, rate=16384, depth=64))
+    await env.load_credit(0, 2)
+    for index in range(3):
+        await env.set_frequency(0, random_frequency(rng, 0.3))
+        env.source.send_symbol(0, tone(points, 5 + 0.5 * index, 20000), mm.TYPE_DATA, prefix)
+        assert await env.wait_records(0, len(frequencies) + index + 1, 30000)
+    await env.finish()
+
+
+@cocotb.test()
+async def zero_and_full_scale(dut):
+    """All-zero symbol (fixed exponent rule) and full-scale -32768 samples."""
+    env = TopEnv(dut, seed=13)
+    rng = np.random.default_rng(13)
+    await env.start()
+    await env.configure(0, ChannelSetup(size=0, order=1, prefix=0, rate=16384, depth=64))
+    await env.load_credit(0, 4)
+    await env.set_frequency(0, random_frequency(rng))
+    env.source.send_symbol(0, np.zeros(256, dtype=complex))
+    corner = np.full(256, -32768 - 32768j)
+    corner[::3] = 32767 + 32767j
+    env.source.send_symbol(0, corner)
+    env.source.send_symbol(0, to_samples(rng.standard_normal(256) + 1j * rng.standard_normal(256), 32767))
+    assert await env.wait_records(0, 3, 30000)
+    await env.finish()
