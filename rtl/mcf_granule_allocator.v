@@ -32,8 +32,10 @@ module mcf_granule_allocator #(
     input  wire [`MCF_GRANULE_W-1:0] splice_granules,
     output wire                      splice_ready,
 
-    // Writer look-up
+    // Writer look-up, a reduced pool leaves the upper granule bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`MCF_GRANULE_W-1:0] lookup_granule,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`MCF_GRANULE_W-1:0] lookup_next,
 
     // Table copy for the feeder
@@ -47,6 +49,7 @@ module mcf_granule_allocator #(
   localparam GW = `MCF_GRANULE_W;
   localparam CW = `MCF_CHANNEL_W;
   localparam COUNT_W = `MCF_GRANULE_COUNT_W;
+  localparam TABLE_INDEX_W = (GRANULES <= 2) ? 1 : $clog2(GRANULES);
 
   // The table is 2,880 bits at the default size, under the macro threshold, so
   // it stays in flops with combinational reads. That lets the writer follow a
@@ -88,12 +91,12 @@ module mcf_granule_allocator #(
   assign build_done_slot    = build_slot_reg;
   assign build_done_tail    = build_previous_reg;
   assign splice_ready       = !building_reg && !reserve_valid;
-  assign lookup_next        = next_granule_reg[lookup_granule];
+  assign lookup_next        = next_granule_reg[lookup_granule[TABLE_INDEX_W-1:0]];
   assign free_granules      = free_count_reg;
 
   always @(posedge clk) begin
     if (table_write) begin
-      next_granule_reg[table_write_granule] <= table_write_next;
+      next_granule_reg[table_write_granule[TABLE_INDEX_W-1:0]] <= table_write_next;
     end
   end
 
@@ -114,7 +117,7 @@ module mcf_granule_allocator #(
       // Pool
       if (pop) begin
         if (pop_from_list) begin
-          list_head_reg  <= next_granule_reg[list_head_reg];
+          list_head_reg  <= next_granule_reg[list_head_reg[TABLE_INDEX_W-1:0]];
           list_count_reg <= list_count_reg - 1'b1;
         end else begin
           fresh_reg <= fresh_reg + 1'b1;

@@ -71,7 +71,8 @@ module mcf_ingress #(
   localparam SAMPLE_W = `MCF_IN_SAMPLE_W;
   localparam EVENT_W = `MCF_INGRESS_EVENTS - 1;
   localparam SLACK_W = PW + 2;
-  localparam [CW:0] CHANNEL_LIMIT = NUM_CHANNELS;
+  localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
+  localparam [CW:0] CHANNEL_LIMIT = NUM_CHANNELS[CW:0];
   localparam [SLACK_W-1:0] LATENCY_EXTRA = `MCF_LATENCY_EXTRA;
   localparam [SLACK_W-1:0] HOLD_BOUND = `MCF_HOLD_BOUND;
 
@@ -153,7 +154,7 @@ module mcf_ingress #(
   // Commits wait while a ring is built, and while a pending commit applies in
   // the framing stage, so that apply_valid never carries two channels at once.
   wire                            pending_apply_ahead = a_valid_reg && a_start_reg && a_pilot_reg &&
-      ({1'b0, a_channel_reg} < CHANNEL_LIMIT) && channel_armed[a_channel_reg];
+      ({1'b0, a_channel_reg} < CHANNEL_LIMIT) && channel_armed[a_channel_reg[INDEX_W-1:0]];
   assign commit_ready = !allocator_busy && !pending_apply_ahead;
 
   genvar channel;
@@ -261,7 +262,7 @@ module mcf_ingress #(
       .reserve_valid      (commit_valid && commit_new_ring),
       .reserve_granules   (commit_granules),
       .reserve_channel    (commit_channel),
-      .reserve_slot       (!channel_active_slot[commit_channel]),
+      .reserve_slot       (!channel_active_slot[commit_channel[INDEX_W-1:0]]),
       .reserve_head       (reserve_head),
       .busy               (allocator_busy),
       .build_done_valid   (build_done_valid),
@@ -421,7 +422,7 @@ module mcf_ingress #(
   reg                    c_useful_reg;
   reg                    c_first_useful_reg;
   reg                    c_post_reg;
-  reg  [         CW-1:0] c_channel_reg;
+  reg  [    INDEX_W-1:0] c_channel_reg;
   reg  [   SAMPLE_W-1:0] c_peak_reg;
   reg  [         PW-1:0] c_period_reg;
   reg  [`MCF_DESC_W-1:0] c_descriptor_reg;
@@ -443,7 +444,7 @@ module mcf_ingress #(
   end
 
   always @(posedge clk) begin
-    c_channel_reg <= b_channel_reg;
+    c_channel_reg <= b_channel_reg[INDEX_W-1:0];
     c_peak_reg <= larger(
         larger(
             b_magnitude_reg[0+:SAMPLE_W], b_magnitude_reg[SAMPLE_W+:SAMPLE_W]

@@ -212,12 +212,13 @@ module mcf_ingress_channel (
     end
   endgenerate
 
-  // Ring-full checks from registers only, ahead of the beat's decisions
+  // Ring-full checks from registers only, ahead of the beat's decisions. A ring
+  // is full when every one of its granules is held.
   wire [HELD_W-1:0] continue_held = slot_held_reg[active_slot_reg] + {6'd0, frame_taken_reg} + 1'b1;
-  wire full_continue = (continue_held >= {1'b0, slot_granules_reg[active_slot_reg]});
+  wire full_continue = (continue_held > {1'b0, slot_granules_reg[active_slot_reg]});
   wire [1:0] full_fresh;
-  assign full_fresh[0] = ((slot_held_reg[0] + 1'b1) >= {1'b0, slot_granules_reg[0]});
-  assign full_fresh[1] = ((slot_held_reg[1] + 1'b1) >= {1'b0, slot_granules_reg[1]});
+  assign full_fresh[0] = ((slot_held_reg[0] + 1'b1) > {1'b0, slot_granules_reg[0]});
+  assign full_fresh[1] = ((slot_held_reg[1] + 1'b1) > {1'b0, slot_granules_reg[1]});
 
   mcf_token_bucket u_bucket (
       .clk       (clk),

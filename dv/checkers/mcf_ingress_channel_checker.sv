@@ -46,14 +46,14 @@ module mcf_ingress_channel_checker (
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
       assert property (@(posedge clk) disable iff (!rst_n)
-          slot_state_reg[slot] != SLOT_FREE |-> slot_held_reg[slot] < {1'b0, slot_granules_reg[slot]});
+          slot_state_reg[slot] != SLOT_FREE |-> slot_held_reg[slot] <= {1'b0, slot_granules_reg[slot]});
       assert property (@(posedge clk) disable iff (!rst_n)
           slot_state_reg[slot] == SLOT_FREE |-> slot_held_reg[slot] == 0 && slot_outstanding_reg[slot] == 0);
       assert property (@(posedge clk) disable iff (!rst_n) slot_outstanding_reg[slot] <= 5'd17);
     end
   endgenerate
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_reg |-> active_held < {1'b0, slot_granules_reg[active_slot_reg]});
+      enable_reg |-> active_held <= {1'b0, slot_granules_reg[active_slot_reg]});
 
   // Exactly the enabled channel has an active slot
   assert property (@(posedge clk) disable iff (!rst_n)

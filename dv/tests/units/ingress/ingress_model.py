@@ -249,7 +249,7 @@ class IngressModel:
         index = len(frame["words"])
         slot = ch.slots[ch.active_slot]
         if index % GRANULE_WORDS == 0:
-            if slot["held"] + index // GRANULE_WORDS + 1 >= slot["granules"]:
+            if slot["held"] + index // GRANULE_WORDS + 1 > slot["granules"]:
                 self.count(c, DISCARD_OVERRUN)
                 ch.state = "discard"
                 return None

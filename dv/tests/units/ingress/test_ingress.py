@@ -303,7 +303,7 @@ async def enable(bench, channel, config):
         await bench.run(1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def framing_and_descriptors(dut):
     """Prefix removal, descriptor fields and ring contents on interleaved channels."""
     bench = Bench(dut, seed=11)
@@ -342,7 +342,29 @@ async def framing_and_descriptors(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+async def peak_ignores_prefix_and_idle(dut):
+    """The normalization peak comes from the useful samples alone, never from prefix or idle beats."""
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    config = Config(size=0, prefix=64, rate=16384, depth=8192)
+    await enable(bench, 3, config)
+    for amplitude in (5, 300):
+        beats = bench.symbol_beats(3, TYPE_DATA, config, amplitude=amplitude)
+        loud = 0x7FFF7FFF7FFF7FFF
+        for index in range(config.prefix // 2):
+            channel, _, start, kind = beats[index]
+            beats[index] = (channel, loud, start, kind)
+        bench.beats.extend(beats)
+        # Idle beats of the same channel after the symbol, at full scale
+        bench.beats.extend([(3, loud, 0, TYPE_DATA)] * 4)
+        await bench.drain()
+    assert len(bench.posted) == 2
+    assert [record["shift"] for record in bench.posted] == [13, 7]
+    bench.finish()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def drops_and_policing(dut):
     """Disabled, idle, short, reserved and policed beats are dropped and counted."""
     bench = Bench(dut, seed=22)
@@ -390,7 +412,7 @@ async def drops_and_policing(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def overrun_rollback(dut):
     """A full ring and a full job queue discard the symbol and roll its space back."""
     bench = Bench(dut, seed=33)
@@ -399,13 +421,13 @@ async def overrun_rollback(dut):
     assert config.granules == 6
     await enable(bench, 0, config)
 
-    # No releases: five symbols fit, the sixth overruns on entering its granule
+    # No releases: six symbols fill the six granules, the seventh overruns on entering its granule
     bench.hold[0] = True
     for _ in range(7):
         bench.beats.extend(bench.symbol_beats(0, TYPE_DATA, config))
     await bench.run()
-    assert bench.counts[0][SYMBOL_ACCEPTED] == 5
-    assert bench.counts[0][DISCARD_OVERRUN] == 2
+    assert bench.counts[0][SYMBOL_ACCEPTED] == 6
+    assert bench.counts[0][DISCARD_OVERRUN] == 1
     await bench.drain()
 
     # The next symbol lands where the discarded one would have
@@ -423,11 +445,11 @@ async def overrun_rollback(dut):
     bench.beats.extend(bench.symbol_beats(0, TYPE_DATA, config))
     await bench.drain()
     assert bench.posted[-1]["first"] == bench.word_address(before, 128)
-    assert bench.counts[0][DISCARD_OVERRUN] == 3
+    assert bench.counts[0][DISCARD_OVERRUN] == 2
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def commit_apply_and_rings(dut):
     """Pending commits apply at a pilot start mark, old rings drain and return."""
     bench = Bench(dut, seed=44)
@@ -501,7 +523,7 @@ async def commit_apply_and_rings(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def random_traffic(dut):
     """Random symbols, errors and commits over many channels against the model."""
     bench = Bench(dut, seed=55)
@@ -541,7 +563,7 @@ async def random_traffic(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def reset_in_traffic(dut):
     """A reset in mid-symbol clears every channel, and a beat right after it is counted."""
     bench = Bench(dut, seed=66)
@@ -584,7 +606,7 @@ async def reset_in_traffic(dut):
     fresh.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def slow_symbol_deadline(dut):
     """A slow symbol's deadline is capped at the ring-hold bound."""
     bench = Bench(dut, seed=77)
@@ -602,7 +624,7 @@ async def slow_symbol_deadline(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def commit_meets_start_mark(dut):
     """A pilot start mark in the commit cycle keeps the old configuration, the next one applies."""
     bench = Bench(dut, seed=88)
