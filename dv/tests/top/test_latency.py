@@ -35,8 +35,6 @@ async def run_mix(env, rng, roles, drain_cycles):
             setup.acq_pilots = sorted(int(p) for p in rng.choice(points, 8, replace=False))
             setup.acq_range = 4
             setup.track_pilots = sorted(int(p) for p in rng.choice(points, 4, replace=False))
-        if role.kind == "overdrive":
-            setup.depth = 4 * points
         await env.configure(role.channel, setup, pace=role.kind != "overdrive")
         if role.kind == "overdrive":
             env.source.set_rate(role.channel, role.rate / 65536, overdrive=True)
@@ -83,7 +81,7 @@ async def run_mix(env, rng, roles, drain_cycles):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def small_channels_beside_large(dut):
     """Three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels."""
     env = TopEnv(dut, seed=31)
@@ -102,7 +100,7 @@ async def small_channels_beside_large(dut):
     await run_mix(env, rng, roles, 200000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def sixteen_aligned_large(dut):
     """16 aligned 2,048-point channels at 30.72 Msps, two of them acquiring."""
     env = TopEnv(dut, seed=32)
@@ -118,7 +116,7 @@ async def sixteen_aligned_large(dut):
     await run_mix(env, rng, roles, 150000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
 async def slow_large_with_fast_small(dut):
     """13 2,048-point channels at 7.68 Msps with 3 256-point channels at 122.88 Msps."""
     env = TopEnv(dut, seed=33)
