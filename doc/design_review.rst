@@ -117,3 +117,79 @@ Second review
      - Medium
      - The split test applies at Q = 1 only.
      - Rule in the specification. The test comes with acquisition.
+
+Review of the changed plan
+--------------------------
+
+The changes made for the second review were reviewed in the same way, from
+the requirements and the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A deadline floor left from long ago compares as a late deadline after
+       the 24-bit wrap and pushes its channel back for seconds.
+     - High
+     - Already handled in the design: the floor has a valid bit, is invalid
+       after reset and expires once it lies 2^22 cycles in the past. The
+       specification now says so.
+     - Scheduler unit testbench floor cases. No test runs 2^22 cycles.
+   * - Eight channels commit a lower RATE that stays pending, and the check
+       counts the lower rates, so eight more channels are admitted and the
+       active load reaches 1.875 samples per cycle.
+     - High
+     - The RATE check and TOTAL_RATE count the larger of each channel's
+       active and pending RATE.
+     - ``units/registers`` pending-decrease case.
+   * - DEPTH had no upper limit. A conforming channel with a deep bucket
+       could burst three symbols back to back and overrun its own ring, and
+       bursts broke the demand bound.
+     - High
+     - DEPTH is limited to 128 samples, the ring holds DEPTH more samples,
+       and the demand bound counts the bursts.
+     - ``units/registers`` DEPTH limits and ring size.
+   * - The floor chain raises every channel's deadlines after each record, so
+       a conforming channel whose symbols arrive in a burst gets an effective
+       deadline past its own 2P + 5 us.
+     - Medium
+     - Not fixed yet: chain only the records that waited for credits, spaced
+       by the nominal period.
+     - Listed in the known issues.
+   * - After a reset the host reads the equalizer's free slots and writes
+       CREDIT while the equalizer still returns credits, so one credit can
+       be lost or gained.
+     - Medium
+     - Not fixed yet: the host must stop the equalizer's credit return for
+       the channel while it loads CREDIT. A hardware resynchronisation is
+       proposed.
+     - Listed in the known issues.
+   * - A channel that withholds credits keeps a reserved retention buffer
+       until the reservation times out, 4 million cycles by default.
+     - Medium
+     - Not fixed yet: move the reservation on when the reserved channel's
+       pilot waits for a credit.
+     - Listed in the known issues.
+   * - Writing the shadow pilot table while a commit is pending put
+       unchecked positions into the active table.
+     - Medium
+     - Such writes get SLVERR while PENDING is set.
+     - ``units/registers`` table lock case.
+   * - The latency table left out the wait for the previous record's
+       readout, and the hold-bound argument left too little for the
+       pipeline.
+     - Low
+     - Both were rewritten in the specification. The worst case is now 3,282
+       cycles against 4,506.
+     - ``top/test_latency.py``.
+
+The review also listed ten places where the specification was open. Each is
+now settled there: when a commit is checked, a CREDIT write meeting a record
+start, a start mark without tokens, the reservation queue, a pilot at the
+apply, DRAINING with two rings, the nominal period in the latency target,
+the floor rule, ties between records and analysis jobs, and pilot table
+writes around the apply.

@@ -151,6 +151,10 @@ needs at least two tokens. If they are there, the beat pays two and goes on
 to framing, otherwise it is dropped. So a channel that sends no faster than
 RATE, with bursts of at most DEPTH samples, never loses a beat.
 
+A start mark without tokens still starts its symbol, which is then
+discarded (DROP_POLICED and DISCARD_POLICED). It still ends an unfinished
+previous symbol (DISCARD_SHORT) and still applies a pending commit.
+
 Sample counting
 ~~~~~~~~~~~~~~~
 
@@ -346,8 +350,7 @@ pilot or tracking symbol keeps its pending commit until the host disables it.
 A disabling commit cancels a pending commit of the channel.
 
 Applying a commit raises the channel's configuration generation, copies the
-shadow pilot table into the active table (the table as it is at apply, not
-at commit), and raises the channel's epoch if MODE changed or the channel was
+shadow pilot table into the active table, and raises the channel's epoch if MODE changed or the channel was
 enabled. Enabling a channel fills its token bucket, restarts its symbol
 numbers at 0 and its phase at 0.
 
@@ -370,7 +373,7 @@ The first failing check gives the reason.
    * - RANGE
      - 1
      - ORDER <= 4, CP even and at most N/4, RATE from 1,024 to 16,384
-       (7.68 to 122.88 Msps), DEPTH >= 2, P <= 32, D <= 31, tracking pilot
+       (7.68 to 122.88 Msps), DEPTH from 2 to 128, P <= 32, D <= 31, tracking pilot
        count <= 16, LOCK_COUNT >= 1, LOSS_COUNT >= 1, the first P acquisition
        positions below N, the used tracking positions below N and strictly
        increasing.
@@ -379,16 +382,25 @@ The first failing check gives the reason.
      - A previous accepted commit of the channel is still pending.
    * - RATE
      - 2
-     - The RATE of every other enabled channel (its pending commit if any,
-       else its active configuration) plus this RATE exceeds 65,536.
+     - The RATE of every other channel plus this RATE exceeds 65,536. Each
+       other channel counts the larger of its active RATE and the RATE of its
+       pending commit (0 where disabled), because a pending decrease only
+       takes effect at the apply.
    * - DRAINING
      - 5
-     - A new ring is needed and the channel's previous old ring still drains.
+     - A new ring is needed and both of the channel's ring slots are still in
+       use (an old ring that still drains, beside the active or a disabled
+       channel's ring).
    * - MEMORY
      - 3
      - A new ring is needed and it needs more granules than are free.
 
 A commit with ENABLE = 0 skips every check and is always accepted.
+
+Commits of different channels are checked one after the other, in the order
+of their COMMIT writes. CHECKING is set from the COMMIT write until the
+result is in STATUS, so it includes the wait for earlier checks. A check
+itself takes at most 64 cycles.
 
 Input memory and rings
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -397,12 +409,13 @@ The input memory has ``INPUT_WORDS`` words of two samples, taken in granules
 of 128 words (320 granules by default). Each enabled channel owns a ring of G
 granules, with
 
-   S = N + min(2 (N + CP) + ceil(RATE x 2,458 / 65,536), ceil(RATE x 36,864 / 65,536))
+   S = N + DEPTH + min(2 (N + CP) + ceil(RATE x 2,458 / 65,536), ceil(RATE x 36,864 / 65,536))
 
    G = ceil(S / 256).
 
 S is the symbol itself plus the samples that arrive within E of its last
-sample, because rate x (2T + 5 us) = 2 (N + CP) + rate x 2,458 cycles. A new
+sample, because rate x (2T + 5 us) = 2 (N + CP) + rate x 2,458 cycles, plus a
+burst of DEPTH samples that the token bucket lets through. A new
 ring is needed when a commit enables a disabled channel or changes G. It is
 taken from the free granules at the commit and used from the apply on. The
 old ring drains: it keeps its granules until its last accepted symbol has
@@ -423,40 +436,59 @@ Candidates are each channel's oldest accepted record job and each retention
 buffer's pending analysis job. A record job is eligible when its channel has
 a credit and the output reorder store has room for its N/2 words. An
 analysis job is always eligible. The eligible job with the earliest
-deadline is started, with ties going to the lower channel, then the lower
-buffer. An analysis job's deadline is the cycle it became ready plus 65,536.
+deadline is started. Ties go to the lower candidate: records before analysis
+jobs, lower channels first, then lower buffers. An analysis job's deadline is
+the cycle it became ready plus 65,536.
 
 A channel whose equalizer withheld credits must not push its backlog ahead
 of other channels when the credits come back (second-review case 1). So a
 record's effective deadline is the later of its own deadline and the
-channel's floor. The floor is set to the current cycle plus E when the
-channel's credit count leaves zero while its oldest record waits, and after
-every record of the channel is started, it is raised to that record's
-effective deadline plus T.
+channel's floor, if the floor is valid. The floor becomes valid and is set
+to the current cycle plus E (of the waiting record) when the channel's credit
+count leaves zero while its oldest record waits. After every record of the
+channel is started, the floor is raised to that record's effective deadline
+plus its T if that is later. A floor that lies 2^22 cycles or more in the
+past becomes invalid. Deadlines of records that wait longer than 2^23 cycles
+compare wrongly, which can only delay that channel.
 
 Hold bound and schedulability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The admitted load is at most one sample per cycle in total, and the FFT
-serves two, so records load it at most to one half. Let B = 1,024 cycles be
-the longest job, which can block any other once started. In any window of t
-cycles that ends at a deadline, the records whose deadlines fall into the
-window arrived in it, except at most one per channel that arrived before it
-and was capped at H. Their work is at most t/2 plus one record per channel,
-so with 16 channels of 2,048 points it is at most t/2 + 16 x 1,024 cycles.
-EDF meets every deadline when B + t/2 + 16,384 <= t for the smallest
-deadline window t = H, which needs H >= 34,816. We use H = 36,864, which
-leaves 2,048 cycles for the FFT pipeline and the output. Analysis jobs have a
-slack of 65,536 > H, so they never take a record's place in such a window,
-but they can be the blocking job.
+EDF without preemption meets every deadline if, for every window of t cycles
+that ends at a deadline, the blocking B plus the work of the jobs released in
+the window with deadlines in it is at most t. Here B = 1,024 cycles, the
+longest job.
+
+Take channel c with nominal period P_c = (N + CP) x 65,536 / RATE cycles,
+deadline offset E_c and records of N_c/2 cycles of work. At most
+(t - E_c)/P_c + 1 of its records, plus one more brought forward by a burst
+of DEPTH <= 128 samples, fall into a window of t >= E_c. Their work is at most
+t x RATE_c/(2 x 65,536) + (N_c/2)(1 - E_c/P_c) + 64. The first terms add up to
+at most t/2, because the admitted rates add up to at most one sample per
+cycle. The second term is negative unless the channel is capped (E_c = H),
+and then it is below N_c/2 <= 1,024. The bursts add at most 16 x 64 = 1,024.
+
+* For t < H no capped channel contributes, and 1,024 + t/2 + 1,024 <= t holds
+  for every t >= 4,096. The shortest E is 4,490 cycles (256 points at
+  122.88 Msps, no prefix).
+* For t >= H, 1,024 + t/2 + 16 x 1,024 + 1,024 <= t holds for t >= 36,864.
+
+So H = 36,864 cycles. Analysis jobs have a slack of 65,536 > H, so they never
+take a record's place in such a window, but they can be the blocking job.
+The FFT pipeline and the output add a fixed delay after the start of a job,
+which the latency target below covers and the rings absorb, because a ring
+is freed when its record is read, not when the record leaves.
 
 Latency target
 ~~~~~~~~~~~~~~
 
 Every record of a conforming channel leaves (its ``tlast`` handshake)
-within 2T + 5 us of its symbol's last sample, provided its credits are
-returned in time. The worst case is a 256-point channel at 122.88 Msps with
-no prefix, whose budget is 4,506 cycles.
+within 2P + 5 us of its symbol's last sample, with P the nominal period,
+provided its credits are returned before they run out. The worst case is a
+256-point channel at 122.88 Msps with no prefix, whose budget is 4,506
+cycles. Its record can wait behind a 2,048-point job that has just started,
+and then behind that job's record in the output, which takes 1,024 cycles to
+read out.
 
 .. list-table::
    :header-rows: 1
@@ -465,18 +497,24 @@ no prefix, whose budget is 4,506 cycles.
      - Cycles
    * - Ingress to ready
      - 10
-   * - Blocking by a 1,024-cycle job that just started
+   * - The 2,048-point job that just started, to its first output word
+     - 1,078
+   * - Its output into the reorder store
+     - 1,030
+   * - Its readout (own output is in the store by then)
      - 1,024
-   * - Inherited FFT latency behind a 2,048-point job
-     - 1,100
-   * - Own FFT input
+   * - Own readout
      - 128
-   * - Reorder readout, combiner and output
-     - 150
+   * - Combiner to ``tlast``
+     - 12
    * - Total with no competitor
-     - 2,412
-   * - Each competitor with an earlier deadline
+     - 3,282
+   * - Each 256-point competitor with an earlier deadline
      - 128
+
+So nine 256-point competitors still fit with no prefix. Channels of 2,048
+points have tens of thousands of cycles of budget. The top-level latency
+test measures the real figures.
 
 Retention buffers and analysis jobs
 -----------------------------------
@@ -494,7 +532,10 @@ is not empty is reserved for the oldest queued channel, which takes it at its
 next acquisition pilot (second-review case 2). The reservation ends when the
 channel takes the buffer, leaves acquisition, is disabled, or after
 RESERVE_TIMEOUT x 1,024 cycles, and the buffer then goes to the next queued
-channel or back to the free buffers.
+channel or back to the free buffers. A channel leaves the queue when a
+buffer is reserved for it. While the queue is not empty, a free buffer goes
+only to the oldest queued channel. RESERVE_TIMEOUT = 0 ends every
+reservation at once.
 
 With the copy complete, the buffer's analysis job (Q = 1) is ready: the
 plain N-point DFT of the stored samples, written into the buffer's upper
@@ -606,8 +647,8 @@ Global registers
    * - 0x0018
      - TOTAL_RATE
      - RO
-     - [16:0] committed RATE of the enabled channels (pending if any, else
-       active)
+     - [16:0] sum over the channels of the larger of the active and the
+       pending RATE, as the commit check counts it
    * - 0x001C
      - RESERVE_TIMEOUT
      - RW
@@ -835,6 +876,8 @@ Concurrent access
      - Outcome
    * - Host CREDIT write and a credit transfer, same channel, same cycle
      - Count = written value plus the transfer, saturating
+   * - Host CREDIT write and the start of a record of that channel, same cycle
+     - Count = written value (the start takes no credit from it)
    * - Host EVENT clear and a hardware set of the same bit
      - The bit stays set
    * - COUNTER_CLEAR and a count of the same counter
@@ -843,14 +886,20 @@ Concurrent access
      - Applied at the next pilot start mark
    * - COMMIT written while CHECKING
      - Ignored
-   * - Host pilot table write between commit and apply
-     - The applied table holds the written value
+   * - Host pilot table write while the channel's commit is pending
+     - SLVERR, the table is unchanged (the check has already run)
+   * - Host pilot table write while a check reads the table or an apply copies
+       it
+     - The write waits until the check or copy is done
+   * - Pilot start mark at which a commit is applied
+     - The symbol uses the new configuration. If it is an acquisition pilot, it
+       can begin a new acquisition after the old one was aborted.
    * - NCO_FREQUENCY written twice before the next record job
      - The later value is taken
    * - Two channels' commits
      - Checked one after the other, in the order of their COMMIT writes
-   * - Two record jobs with equal effective deadlines
-     - The lower channel goes first
+   * - Two jobs with equal effective deadlines
+     - Records before analysis jobs, then the lower channel or buffer
    * - Host AXI4-Lite read and write in the same cycle
      - Independent, the order between them is free
 
