@@ -112,8 +112,12 @@ module mcf_channel_registers #(
 
   // Settings words are {granules, tracking, acquisition, config}
   wire [APPLIED_W-1:0] active_config_word = active_reg[APPLIED_W-1:0];
-  wire effective_enable = awaiting_reg ? pending_reg[`MCF_CFG_ENABLE] : active_config_word[`MCF_CFG_ENABLE];
-  wire [15:0] effective_rate_field = awaiting_reg ? pending_reg[`MCF_CFG_RATE] : active_config_word[`MCF_CFG_RATE];
+
+  // Rate counted against the limit: a pending decrease only counts once it is applied
+  wire [15:0] active_rate =
+      active_config_word[`MCF_CFG_ENABLE] ? active_config_word[`MCF_CFG_RATE] : 16'd0;
+  wire [15:0] pending_rate =
+      (awaiting_reg && pending_reg[`MCF_CFG_ENABLE]) ? pending_reg[`MCF_CFG_RATE] : 16'd0;
 
   assign shadow_config = shadow_config_reg;
   assign shadow_acquisition = shadow_acquisition_reg;
@@ -123,7 +127,7 @@ module mcf_channel_registers #(
   assign tracking_config = active_reg[APPLIED_W+`MCF_ACQ_CFG_W+:`MCF_TRK_CFG_W];
   assign active_granules = active_reg[SETTINGS_W-1-:`MCF_GRANULE_W];
   assign awaiting_apply = awaiting_reg;
-  assign effective_rate = effective_enable ? effective_rate_field : 16'd0;
+  assign effective_rate = (pending_rate > active_rate) ? pending_rate : active_rate;
   assign epoch_condition    = (pending_reg[`MCF_CFG_MODE] != active_config_word[`MCF_CFG_MODE])
       || (pending_reg[`MCF_CFG_ENABLE] && !active_config_word[`MCF_CFG_ENABLE]);
   assign nco_frequency = nco_frequency_reg;

@@ -58,6 +58,7 @@ module mcf_commit_check #(
   localparam CW = `MCF_CHANNEL_W;
   localparam GW = `MCF_GRANULE_W;
   localparam COUNT_W = $clog2(NUM_CHANNELS + 1);
+  localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_LOAD = 3'd1;
@@ -74,13 +75,15 @@ module mcf_commit_check #(
   localparam [20:0] RATE_LIMIT = 21'd65536;
   localparam [15:0] RATE_MIN = 16'd1024;
   localparam [15:0] RATE_MAX = 16'd16384;
+  // Bursts of all 16 channels together stay within the hold bound's margin
+  localparam [15:0] DEPTH_MAX = 16'd128;
 
   reg [2:0] state_reg;
   reg [CW-1:0] channel_reg;
   reg [NUM_CHANNELS-1:0] checking_reg;
 
   // Request queue, at most one entry per channel because CHECKING filters repeats
-  wire queue_push = request_valid && !checking_reg[request_channel];
+  wire queue_push = request_valid && !checking_reg[request_channel[INDEX_W-1:0]];
   wire queue_valid;
   wire [CW-1:0] queue_channel;
   wire queue_pop = (state_reg == STATE_IDLE) && queue_valid;
@@ -110,7 +113,6 @@ module mcf_commit_check #(
   reg [`MCF_CFG_W-1:0] config_reg;
   reg [`MCF_ACQ_CFG_W-1:0] acquisition_reg;
   reg [`MCF_TRK_CFG_W-1:0] tracking_reg;
-  reg [15:0] own_rate_reg;
 
   wire enable = config_reg[`MCF_CFG_ENABLE];
   wire [1:0] size = config_reg[`MCF_CFG_SIZE];
@@ -127,7 +129,7 @@ module mcf_commit_check #(
   // cannot exceed 31.
   wire [10:0] quarter_size = 11'd64 << size;
   wire field_fail = (order > 3'd4) || prefix[0] || ({1'b0, prefix} > quarter_size)
-      || (rate < RATE_MIN) || (rate > RATE_MAX) || (depth < 16'd2)
+      || (rate < RATE_MIN) || (rate > RATE_MAX) || (depth < 16'd2) || (depth > DEPTH_MAX)
       || (acq_pilots > ACQ_PILOT_LIMIT) || (track_pilots > TRACK_PILOT_LIMIT)
       || (lock_count == 4'd0) || (loss_count == 4'd0);
 
@@ -149,7 +151,9 @@ module mcf_commit_check #(
   assign scan_valid   = scan_issue;
   assign scan_channel = channel_reg;
   assign scan_index   = scan_index_reg;
-  assign scan_busy    = (state_reg == STATE_LOAD) || (state_reg == STATE_SCAN);
+  // The table stays held from the snapshot until the commit is handed over, so no
+  // host write lands between the scan and the PENDING lock of an accepted commit
+  assign scan_busy    = (state_reg != STATE_IDLE);
 
   // Returned positions
   reg                       result_valid_reg;
@@ -179,25 +183,32 @@ module mcf_commit_check #(
       .size    (size),
       .prefix  (prefix),
       .rate    (rate),
+      .depth   (depth),
       .granules(granules)
   );
 
-  // Sum of the other channels' rates plus this one
+  // Sum of the other channels' rates plus this one. The own rate is taken live
+  // and delayed like the total, because a pending decrease of this channel can
+  // apply during the check and a snapshot would then undercount the others.
+  reg [15:0] own_rate_reg;
+  reg [15:0] own_rate_aligned_reg;
   reg [20:0] others_rate_reg;
   reg        rate_fail_reg;
   reg        field_fail_reg;
 
   always @(posedge clk) begin
-    others_rate_reg <= total_rate - {5'd0, own_rate_reg};
-    rate_fail_reg   <= (others_rate_reg + {5'd0, rate}) > RATE_LIMIT;
-    field_fail_reg  <= field_fail;
+    own_rate_reg         <= effective_rate[channel_reg*16+:16];
+    own_rate_aligned_reg <= own_rate_reg;
+    others_rate_reg      <= total_rate - {5'd0, own_rate_aligned_reg};
+    rate_fail_reg        <= (others_rate_reg + {5'd0, rate}) > RATE_LIMIT;
+    field_fail_reg       <= field_fail;
   end
 
   // Decision inputs of the checked channel
-  wire                     pending_now = awaiting_apply[channel_reg];
-  wire                     enabled_now = active_enable[channel_reg];
+  wire                     pending_now = awaiting_apply[channel_reg[INDEX_W-1:0]];
+  wire                     enabled_now = active_enable[channel_reg[INDEX_W-1:0]];
   wire [           GW-1:0] granules_now = active_granules[channel_reg*GW+:GW];
-  wire                     draining_now = slot_draining[channel_reg];
+  wire                     draining_now = slot_draining[channel_reg[INDEX_W-1:0]];
   wire                     new_ring = !enabled_now || (granules != granules_now);
   wire                     memory_fail = {1'b0, granules} > free_granules;
 
@@ -350,7 +361,6 @@ module mcf_commit_check #(
       config_reg      <= shadow_config[channel_reg*`MCF_CFG_W+:`MCF_CFG_W];
       acquisition_reg <= shadow_acquisition[channel_reg*`MCF_ACQ_CFG_W+:`MCF_ACQ_CFG_W];
       tracking_reg    <= shadow_tracking[channel_reg*`MCF_TRK_CFG_W+:`MCF_TRK_CFG_W];
-      own_rate_reg    <= effective_rate[channel_reg*16+:16];
     end
     if (result_valid_reg && result_track_reg) begin
       previous_position_reg <= scan_data;

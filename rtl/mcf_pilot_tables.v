@@ -51,17 +51,19 @@ module mcf_pilot_tables #(
   localparam DEPTH = NUM_CHANNELS * ENTRIES;
   localparam ADDRESS_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
   localparam COUNT_W = $clog2(NUM_CHANNELS + 1);
-  localparam [ADDRESS_W-1:0] LAST_ADDRESS = DEPTH - 1;
+  localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
+  localparam integer LAST_ENTRY = DEPTH - 1;
+  localparam [ADDRESS_W-1:0] LAST_ADDRESS = LAST_ENTRY[ADDRESS_W-1:0];
   localparam [IW-1:0] LAST_INDEX = ENTRIES - 1;
   localparam HIGH_W = PW - 8;
 
   // Entry address = channel * 48 + index
   function [ADDRESS_W-1:0] entry_address;
-    input [CW-1:0] channel;
+    input [CW-1:0] entry_channel;
     input [IW-1:0] index;
     begin
-      entry_address = ({{(ADDRESS_W - CW) {1'b0}}, channel} << 5)
-          + ({{(ADDRESS_W - CW) {1'b0}}, channel} << 4) + {{(ADDRESS_W - IW) {1'b0}}, index};
+      entry_address = ({{(ADDRESS_W - CW) {1'b0}}, entry_channel} << 5)
+          + ({{(ADDRESS_W - CW) {1'b0}}, entry_channel} << 4) + {{(ADDRESS_W - IW) {1'b0}}, index};
     end
   endfunction
 
@@ -91,7 +93,7 @@ module mcf_pilot_tables #(
   reg                     copy_write_reg;
   reg  [   ADDRESS_W-1:0] copy_write_address_reg;
 
-  wire                    queue_push = apply_valid && !queued_reg[apply_channel];
+  wire                    queue_push = apply_valid && !queued_reg[apply_channel[INDEX_W-1:0]];
   wire                    queue_valid;
   wire [          CW-1:0] queue_channel;
   wire                    queue_pop = queue_valid && !copy_active_reg && tables_ready;
@@ -160,10 +162,12 @@ module mcf_pilot_tables #(
     copy_write_address_reg <= copy_address;
   end
 
-  // Host writes wait while a check reads the table or a copy is queued, so the
-  // check sees one consistent table and the copy takes the table as applied
-  assign host_write_ready = tables_ready && !scan_busy && !copy_active_reg && !queue_valid;
-  assign host_read_ready  = tables_ready && !scan_valid;
+  // Host writes wait while a check holds the table or an apply is queued or
+  // copied, so the check sees one consistent table and the copy takes the table
+  // as it was checked
+  assign host_write_ready = tables_ready && !scan_busy && !apply_valid && !copy_active_reg
+      && !queue_valid;
+  assign host_read_ready = tables_ready && !scan_valid;
 
   wire host_write_fire = host_write_valid && host_write_ready;
   wire host_read_fire = host_read_valid && host_read_ready;

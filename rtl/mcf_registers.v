@@ -74,7 +74,10 @@ module mcf_registers #(
     output wire [NUM_CHANNELS*`MCF_ACQ_CFG_W-1:0] acquisition_config,
     output wire [NUM_CHANNELS*`MCF_TRK_CFG_W-1:0] tracking_config,
     input  wire                                   result_write_valid,
+    // A reduced build leaves the upper channel bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             `MCF_CHANNEL_W-1:0] result_write_channel,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        `MCF_RESULT_INDEX_W-1:0] result_write_index,
     input  wire [                           31:0] result_write_value,
 
@@ -88,12 +91,13 @@ module mcf_registers #(
   localparam CW = `MCF_CHANNEL_W;
   localparam GW = `MCF_GRANULE_W;
   localparam RESULT_DEPTH = NUM_CHANNELS * 8;
-  localparam RESULT_ADDRESS_W = CW + `MCF_RESULT_INDEX_W;
+  localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
+  localparam RESULT_ADDRESS_W = INDEX_W + `MCF_RESULT_INDEX_W;
   localparam [31:0] ID_VALUE = 32'h4D434601;
   localparam integer GRANULE_TOTAL = INPUT_WORDS / `MCF_GRANULE_WORDS;
   localparam [9:0] TOTAL_GRANULES = GRANULE_TOTAL[9:0];
-  localparam [7:0] CHANNEL_COUNT = NUM_CHANNELS;
-  localparam [3:0] RETENTION_COUNT = NUM_RETENTION;
+  localparam [7:0] CHANNEL_COUNT = NUM_CHANNELS[7:0];
+  localparam [3:0] RETENTION_COUNT = NUM_RETENTION[3:0];
   localparam [15:0] RESERVE_TIMEOUT_RESET = 16'h1000;
 
   // Address blocks, address[15:12]
@@ -201,8 +205,25 @@ module mcf_registers #(
   wire write_channel_block = (write_block == BLOCK_CHANNEL) && write_channel_valid
       && ((write_word <= WORD_LAST_SETTING)
       || ((write_word >= WORD_RESULT) && (write_word <= WORD_LAST_COUNTER)));
+  // A channel's shadow table is locked while its accepted commit waits to be applied,
+  // because the apply copies the table as it is then and the check has already run.
+  // The lock ends in the apply cycle itself, where the table write port holds the
+  // write until the copy is done, so an immediate commit never answers SLVERR.
+  wire [NUM_CHANNELS-1:0] awaiting_apply;
+  wire [NUM_CHANNELS-1:0] table_locked_match;
+  genvar lock_channel;
+  generate
+    for (
+        lock_channel = 0; lock_channel < NUM_CHANNELS; lock_channel = lock_channel + 1
+    ) begin : g_table_lock
+      assign table_locked_match[lock_channel] = awaiting_apply[lock_channel]
+          && !(apply_valid && ({4'd0, apply_channel} == lock_channel[7:0]))
+          && ({4'd0, write_channel} == lock_channel[7:0]);
+    end
+  endgenerate
+
   wire write_table = (write_block == BLOCK_TABLE) && write_channel_valid
-      && (write_word <= WORD_LAST_TABLE);
+      && (write_word <= WORD_LAST_TABLE) && !(|table_locked_match);
 
   assign write_error = !(write_global || write_channel_block || write_table);
 
@@ -310,7 +331,6 @@ module mcf_registers #(
   wire [NUM_CHANNELS*`MCF_TRK_CFG_W-1:0] shadow_tracking;
   wire [NUM_CHANNELS*`MCF_GRANULE_W-1:0] active_granules;
   wire [NUM_CHANNELS-1:0] active_enable;
-  wire [NUM_CHANNELS-1:0] awaiting_apply;
   wire [NUM_CHANNELS*16-1:0] effective_rate;
   wire [NUM_CHANNELS-1:0] epoch_condition;
   wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] nco_frequency;
@@ -469,7 +489,7 @@ module mcf_registers #(
     end else begin
       frequency_write_valid <= channel_write && (write_word == WORD_NCO_FREQUENCY);
       credit_load_valid     <= channel_write && (write_word == WORD_CREDIT) && write_strobe[0];
-      epoch_raise_valid     <= apply_valid && epoch_condition[apply_channel];
+      epoch_raise_valid     <= apply_valid && epoch_condition[apply_channel[INDEX_W-1:0]];
       irq_reg               <= |irq_status;
     end
   end
@@ -517,10 +537,12 @@ module mcf_registers #(
   );
 
   // Results, with a written flag per entry so they read 0 after reset
-  reg  [    RESULT_DEPTH-1:0] result_written_reg;
-  wire [                31:0] result_read_data;
-  wire [RESULT_ADDRESS_W-1:0] result_read_address = {read_channel, read_word[2:0]};
-  wire [RESULT_ADDRESS_W-1:0] result_write_address = {result_write_channel, result_write_index};
+  reg [RESULT_DEPTH-1:0] result_written_reg;
+  wire [31:0] result_read_data;
+  wire [RESULT_ADDRESS_W-1:0] result_read_address = {read_channel[INDEX_W-1:0], read_word[2:0]};
+  wire [RESULT_ADDRESS_W-1:0] result_write_address = {
+    result_write_channel[INDEX_W-1:0], result_write_index
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -91,6 +91,8 @@
 #define MCF_RATE_MAX               16384u
 #define MCF_RATE_TOTAL_MAX         65536u
 #define MCF_DEPTH_MASK             0x0000FFFFu
+#define MCF_DEPTH_MIN              2u
+#define MCF_DEPTH_MAX              128u
 
 /* ACQ_CONFIG and ACQ_THRESHOLD */
 #define MCF_ACQ_PILOTS_MASK        0x0000003Fu

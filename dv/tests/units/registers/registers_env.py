@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 NUM_CHANNELS = 16
@@ -103,6 +103,9 @@ STATE_LOCKED = 3
 
 TABLE_ENTRIES = 48
 
+# Watchdog of one host access, far above the table clear and the longest check
+ACCESS_TIMEOUT_US = 20
+
 
 def channel_address(channel, offset):
     return 0x1000 + 0x100 * channel + offset
@@ -119,12 +122,12 @@ def ceil_div(value, divisor):
     return -(-value // divisor)
 
 
-def ring_granules(size, prefix, rate):
+def ring_granules(size, prefix, rate, depth):
     """Ring size G of the specification, in plain integer math."""
     n = 256 << size
     latency = 2 * (n + prefix) + ceil_div(rate * 2458, 65536)
     hold = ceil_div(rate * 36864, 65536)
-    return ceil_div(n + min(latency, hold), 256)
+    return ceil_div(n + depth + min(latency, hold), 256)
 
 
 def lane_mask(strobe):
@@ -219,7 +222,7 @@ def range_ok(settings, table):
     n = 256 << s.size
     if s.order > 4 or s.prefix % 2 or s.prefix > n // 4:
         return False
-    if not 1024 <= s.rate <= 16384 or s.depth < 2:
+    if not 1024 <= s.rate <= 16384 or not 2 <= s.depth <= 128:
         return False
     if s.acq_pilots > 32 or s.acq_range > 31 or s.track_pilots > 16:
         return False
@@ -278,10 +281,10 @@ class IngressModel:
         self.apply_queue = deque()
 
     def effective_rate(self, channel):
-        commit = self.pending[channel] or self.active[channel]
-        if commit is None or not commit.enable:
-            return 0
-        return commit.rate
+        """Larger of the active and the pending RATE, 0 for a disabled or disabling one."""
+        rates = [commit.rate for commit in (self.active[channel], self.pending[channel])
+                 if commit is not None and commit.enable]
+        return max(rates, default=0)
 
     def active_granules(self, channel):
         commit = self.active[channel]
@@ -402,7 +405,7 @@ class Env:
         await RisingEdge(dut.clk)
 
     async def read(self, address):
-        response = await self.axil.read(address, 4)
+        response = await with_timeout(self.axil.read(address, 4), ACCESS_TIMEOUT_US, "us")
         return int.from_bytes(response.data, "little"), response.resp
 
     async def read_ok(self, address):
@@ -416,7 +419,8 @@ class Env:
         first, last = lanes[0], lanes[-1]
         assert lanes == list(range(first, last + 1))
         data = value.to_bytes(4, "little")[first:last + 1]
-        response = await self.axil.write(address + first, data)
+        response = await with_timeout(self.axil.write(address + first, data), ACCESS_TIMEOUT_US,
+                                      "us")
         return response.resp
 
     async def write_ok(self, address, value, strobe=0xF):

@@ -39,7 +39,7 @@ def valid_settings(rng, size=None, enable=1, mode=None):
     s.words[CONFIG] = enable | (mode << 1) | (size << 2) | (rng.randrange(5) << 4)
     s.words[PREFIX] = 2 * rng.randrange(n // 8 + 1)
     s.words[RATE] = rng.randint(1024, 16384)
-    s.words[DEPTH] = rng.randint(2, 65535)
+    s.words[DEPTH] = rng.randint(2, 128)
     s.words[ACQ_CONFIG] = rng.randint(0, 32) | (rng.randint(0, 31) << 8)
     s.words[ACQ_THRESHOLD] = rng.getrandbits(32)
     s.words[TRACK_CONFIG] = (rng.randint(0, 16) | (rng.randint(1, 15) << 8)
@@ -57,11 +57,18 @@ def valid_table(rng, size):
     return table
 
 
-async def program(env, channel, settings, table=None, table_model=None):
+async def program(env, channel, settings, table=None, table_model=None, table_locked=False):
+    """Writes the shadow registers and the table. A locked table answers SLVERR and keeps
+    its content, so the model is left alone then."""
     for offset in SHADOW_MASKS:
         await env.write_ok(channel_address(channel, offset), settings.words[offset])
     if table is not None:
         for index, position in enumerate(table):
+            if table_locked:
+                response = await env.write(table_address(channel, index), position)
+                assert response == AxiResp.SLVERR, \
+                    f"table {channel}/{index} write while pending answered {response}"
+                continue
             await env.write_ok(table_address(channel, index), position)
             if table_model is not None:
                 table_model[channel][index] = position
@@ -78,7 +85,8 @@ class CommitChecker:
 
     async def program(self, channel, settings, table=None):
         self.shadow[channel] = settings.copy()
-        await program(self.env, channel, settings, table, self.tables)
+        locked = self.env.ingress.pending[channel] is not None
+        await program(self.env, channel, settings, table, self.tables, locked)
 
     def expect(self, channel):
         ingress = self.env.ingress
@@ -92,7 +100,7 @@ class CommitChecker:
         others = sum(ingress.effective_rate(c) for c in range(NUM_CHANNELS) if c != channel)
         if others + s.rate > 65536:
             return REASON_RATE, None, None, None
-        granules = ring_granules(s.size, s.prefix, s.rate)
+        granules = ring_granules(s.size, s.prefix, s.rate, s.depth)
         enabled = ingress.enabled[channel]
         new_ring = int(not enabled or granules != ingress.active_granules(channel))
         if new_ring and ingress.draining[channel]:
@@ -134,7 +142,7 @@ def bits_of(value, width):
     return [(value >> k) & 1 for k in range(width)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_header_matches_map(dut):
     """The C header carries the register map used here."""
     env = Env(dut)
@@ -178,7 +186,7 @@ async def test_header_matches_map(dut):
         assert defines[name] == value, f"{name} = 0x{defines[name]:x}, map says 0x{value:x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_reset_values(dut):
     """Every register and table entry reads its reset value."""
     env = Env(dut)
@@ -218,7 +226,7 @@ async def test_reset_values(dut):
             assert int(dut.table_read_data.value) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_register_access(dut):
     """Read/write, read-only and write-only behaviour with byte strobes."""
     rng = random.Random(11)
@@ -363,7 +371,7 @@ def mapped(address):
     return False
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_unmapped_slverr(dut):
     """Unmapped addresses answer SLVERR and change nothing."""
     rng = random.Random(5)
@@ -410,7 +418,7 @@ async def test_unmapped_slverr(dut):
     assert not env.pulses.frequency_writes and not env.pulses.credit_loads
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_counters(dut):
     """Counters count every id, saturate, and clear; PERF counters and their clear."""
     rng = random.Random(23)
@@ -523,7 +531,7 @@ async def test_counters(dut):
     assert await env.read_ok(PERF_BUSY) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_events_and_irq(dut):
     """EVENT sources, write-one-to-clear, set over clear, IRQ_STATUS and irq."""
     rng = random.Random(31)
@@ -631,7 +639,7 @@ async def test_events_and_irq(dut):
     assert met >= 1, "no set met a clear"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_commit_reasons(dut):
     """Every rejection reason, acceptance, priority and the CHECKING rules."""
     rng = random.Random(41)
@@ -647,7 +655,7 @@ async def test_commit_reasons(dut):
     await checker.program(0, base, table)
     await checker.commit(0, REASON_NONE)
     await ClockCycles(dut.clk, 4)
-    granules = ring_granules(1, 64, 8192)
+    granules = ring_granules(1, 64, 8192, base.depth)
     assert await env.read_ok(channel_address(0, RING)) == granules
     assert await env.read_ok(channel_address(0, ACTIVE_CONFIG)) == base.words[CONFIG]
     assert await env.read_ok(channel_address(0, ACTIVE_PREFIX)) == 64
@@ -679,6 +687,8 @@ async def test_commit_reasons(dut):
         lambda s: s.words.__setitem__(RATE, 0),
         lambda s: s.words.__setitem__(DEPTH, 1),
         lambda s: s.words.__setitem__(DEPTH, 0),
+        lambda s: s.words.__setitem__(DEPTH, 129),
+        lambda s: s.words.__setitem__(DEPTH, 65535),
         lambda s: s.words.__setitem__(ACQ_CONFIG, 33),
         lambda s: s.words.__setitem__(ACQ_CONFIG, 63 | (31 << 8)),
         lambda s: s.words.__setitem__(TRACK_CONFIG, 17 | (1 << 8) | (1 << 12)),
@@ -742,7 +752,8 @@ async def test_commit_reasons(dut):
     await ClockCycles(dut.clk, 4)
     status = await env.read_ok(channel_address(0, STATUS))
     assert not status & STATUS_PENDING
-    assert await env.read_ok(channel_address(0, RING)) == ring_granules(2, 128, 8192)
+    assert await env.read_ok(channel_address(0, RING)) == \
+        ring_granules(2, 128, 8192, resized.depth)
 
     # RATE over all enabled channels, pending configurations included
     await checker.program(1, Settings())
@@ -771,15 +782,20 @@ async def test_commit_reasons(dut):
     await checker.program(5, again)
     await checker.commit(5, REASON_NONE)
     env.ingress.start_mark(5)
-    # A pending lower rate counts instead of the active one
+    # A pending lower rate frees nothing before it applies
     lower = checker.shadow[2].copy()
     lower.words[RATE] = 15360
     await checker.program(2, lower)
     await checker.commit(2, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536
+    await checker.commit(7, REASON_RATE)
+    env.ingress.start_mark(2)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536 - 1024
     await checker.commit(7, REASON_NONE)
     await ClockCycles(dut.clk, 4)
     assert await env.read_ok(TOTAL_RATE) == 65536
-    env.ingress.start_mark(2)
 
     # DRAINING and MEMORY only when a new ring is needed
     await ClockCycles(dut.clk, 4)
@@ -800,7 +816,7 @@ async def test_commit_reasons(dut):
     env.ingress.free = 0
     await checker.commit(3, REASON_DRAINING)
     env.ingress.draining[3] = 0
-    need = ring_granules(bigger.size, bigger.prefix, bigger.rate)
+    need = ring_granules(bigger.size, bigger.prefix, bigger.rate, bigger.depth)
     env.ingress.free = need - 1
     await checker.commit(3, REASON_MEMORY)
     env.ingress.free = need
@@ -869,7 +885,7 @@ async def test_commit_reasons(dut):
         assert checker.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_commit_random(dut):
     """Random commits against the specification's rules, ring size included."""
     rng = random.Random(57)
@@ -892,7 +908,7 @@ async def test_commit_random(dut):
                     n = 256 << s.size
                     s.words[PREFIX] = rng.choice([n // 4, n // 4 + 2, n // 4 - 1, 1023])
                 elif field == DEPTH:
-                    s.words[DEPTH] = rng.choice([0, 1, 2])
+                    s.words[DEPTH] = rng.choice([0, 1, 2, 128, 129, rng.getrandbits(16)])
                 else:
                     s.words[field] = rng.getrandbits(16) & SHADOW_MASKS[field]
         table = valid_table(rng, s.size) if rng.random() < 0.7 else None
@@ -918,7 +934,7 @@ async def test_commit_random(dut):
         assert checker.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_ring_size(dut):
     """G from the hardware against integer math over many configurations."""
     rng = random.Random(71)
@@ -929,7 +945,8 @@ async def test_ring_size(dut):
         n = 256 << size
         for prefix in (0, n // 4):
             for rate in (1024, 16384):
-                cases.append((size, prefix, rate))
+                for depth in (2, 128):
+                    cases.append((size, prefix, rate, depth))
 
     def terms(size, prefix, rate):
         n = 256 << size
@@ -939,14 +956,15 @@ async def test_ring_size(dut):
 
     def random_case():
         size = rng.randrange(4)
-        return size, 2 * rng.randrange((256 << size) // 8 + 1), rng.randint(1024, 16384)
+        return (size, 2 * rng.randrange((256 << size) // 8 + 1), rng.randint(1024, 16384),
+                rng.randint(2, 128))
 
     # Sizes that sit on a granule boundary, where every ceiling must be exact
     wanted = {"hold": 60, "latency": 60, "exact": 60}
     while any(wanted.values()):
-        size, prefix, rate = random_case()
+        size, prefix, rate, depth = random_case()
         n, latency, hold = terms(size, prefix, rate)
-        total = n + min(latency, hold)
+        total = n + depth + min(latency, hold)
         if hold < latency and total % 256 == 1 and rate * 9 % 16 == 1 and wanted["hold"]:
             wanted["hold"] -= 1
         elif (latency <= hold and total % 256 == 1 and 0 < rate * 2458 % 65536 <= 2458
@@ -956,24 +974,25 @@ async def test_ring_size(dut):
             wanted["exact"] -= 1
         else:
             continue
-        cases.append((size, prefix, rate))
+        cases.append((size, prefix, rate, depth))
     while len(cases) < 320:
         cases.append(random_case())
     seen = set()
-    for size, prefix, rate in cases:
+    for size, prefix, rate, depth in cases:
         await env.write_ok(channel_address(2, CONFIG), 1 | (size << 2))
         await env.write_ok(channel_address(2, PREFIX), prefix)
         await env.write_ok(channel_address(2, RATE), rate)
-        await env.write_ok(channel_address(2, DEPTH), 2)
+        await env.write_ok(channel_address(2, DEPTH), depth)
         await env.write_ok(channel_address(2, TRACK_CONFIG), (1 << 8) | (1 << 12))
         before = len(env.ingress.commits)
         await env.write_ok(channel_address(2, COMMIT), 1)
         status = await env.wait_check(2)
         assert (status >> STATUS_REASON_SHIFT) & 7 == REASON_NONE
         commit = env.ingress.commits[before]
-        expected = ring_granules(size, prefix, rate)
-        assert commit.granules == expected, \
-            f"N={256 << size} CP={prefix} RATE={rate}: G {commit.granules}, expected {expected}"
+        expected = ring_granules(size, prefix, rate, depth)
+        assert commit.granules == expected, (
+            f"N={256 << size} CP={prefix} RATE={rate} DEPTH={depth}: "
+            f"G {commit.granules}, expected {expected}")
         seen.add(expected)
         await env.write_ok(channel_address(2, CONFIG), 0)
         await env.write_ok(channel_address(2, COMMIT), 1)
@@ -1002,7 +1021,7 @@ def field(value, channel, width):
     return (value >> (channel * width)) & ((1 << width) - 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_apply_and_copy(dut):
     """Apply updates the active copies, copies the table and raises the epoch."""
     rng = random.Random(83)
@@ -1044,14 +1063,15 @@ async def test_apply_and_copy(dut):
         assert field(int(dut.acquisition_config.value), channel, 43) == \
             settings[channel].acquisition_word()
 
-    # The table applied is the shadow at apply time, so later host edits also count
+    # The shadow table of a pending commit is locked, so the applied table is the checked one
     edit = rng.randrange(32, TABLE_ENTRIES)
-    value = rng.randrange(256)
-    await env.write_ok(table_address(14, edit), value)
-    checker.tables[14][edit] = value
+    value = (checker.tables[14][edit] + 1 + rng.randrange(255)) & 0xFFF
+    assert await env.write(table_address(14, edit), value) == AxiResp.SLVERR
+    assert await env.read_ok(table_address(14, edit)) == checker.tables[14][edit]
     for channel in (1, 4, 9, 14):
         env.ingress.start_mark(channel)
-    # A host write right after the applies must not reach the active tables
+    # A host write just after the applies waits for the copies and stays out of them
+    await ClockCycles(dut.clk, 2)
     late_value = 0xABC
     await env.write_ok(table_address(4, 3), late_value)
     await ClockCycles(dut.clk, 4 * 50 + 10)
@@ -1084,6 +1104,221 @@ async def test_apply_and_copy(dut):
     raises = [c for _, c in env.pulses.epoch_raises[5:]]
     assert raises == [1], f"epoch raises {raises}"
     assert await env.read_ok(channel_address(1, ACTIVE_CONFIG)) == 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_depth_limits(dut):
+    """DEPTH 2 and 128 are accepted and size the ring, 129 is out of range."""
+    rng = random.Random(89)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+
+    # A configuration whose ring grows between the two limits
+    s = valid_settings(rng, size=0, mode=0)
+    s.words[PREFIX] = 0
+    rate = next(r for r in range(1024, 16385)
+                if ring_granules(0, 0, r, 2) != ring_granules(0, 0, r, 128))
+    s.words[RATE] = rate
+    s.words[DEPTH] = 2
+    table = valid_table(rng, 0)
+    await checker.program(0, s, table)
+    await checker.commit(0, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    small = ring_granules(0, 0, rate, 2)
+    assert await env.read_ok(channel_address(0, RING)) == small
+
+    # DEPTH alone changes G, so the channel needs a new ring
+    deep = s.copy()
+    deep.words[DEPTH] = 128
+    await checker.program(0, deep)
+    await checker.commit(0, REASON_NONE)
+    commit = env.ingress.commits[-1]
+    large = ring_granules(0, 0, rate, 128)
+    assert large == small + 1
+    assert commit.new_ring and not commit.immediate and commit.granules == large
+    assert commit.config >> 33 == 128
+    env.ingress.start_mark(0)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(channel_address(0, RING)) == large
+
+    # One past the limit, on an enabled and on a disabled channel
+    for channel in (0, 6):
+        over = deep.copy()
+        over.words[DEPTH] = 129
+        await checker.program(channel, over, table if channel == 6 else None)
+        commits_before = len(env.ingress.commits)
+        await checker.commit(channel, REASON_RANGE)
+        assert len(env.ingress.commits) == commits_before
+    assert await env.read_ok(channel_address(0, RING)) == large
+    assert not (await env.read_ok(channel_address(6, STATUS))) & STATUS_ENABLED
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_table_lock(dut):
+    """The shadow table of a pending commit answers SLVERR and keeps its content."""
+    rng = random.Random(91)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+
+    async def shadow_table(channel):
+        return [await env.read_ok(table_address(channel, index))
+                for index in range(TABLE_ENTRIES)]
+
+    s = valid_settings(rng, size=1, mode=1)
+    s.words[RATE] = 4096
+    checked = valid_table(rng, 1)
+    await checker.program(3, s, checked)
+    await checker.commit(3, REASON_NONE)
+    assert env.ingress.commits[-1].immediate
+
+    # Accepted and pending: every entry is locked, other tables and registers are not
+    again = s.copy()
+    again.words[CONFIG] ^= 0x2
+    again.words[TRACK_FLOOR] = 0x4321
+    await checker.program(3, again)
+    await checker.commit(3, REASON_NONE)
+    assert not env.ingress.commits[-1].immediate
+    assert (await env.read_ok(channel_address(3, STATUS))) & STATUS_PENDING
+    for index in range(TABLE_ENTRIES):
+        value = (checked[index] + 1 + rng.randrange(4000)) & 0xFFF
+        response = await env.write(table_address(3, index), value, random_strobe(rng))
+        assert response == AxiResp.SLVERR, f"entry {index} answered {response}"
+    assert await shadow_table(3) == checked
+    await env.write_ok(table_address(8, 5), 0x123)
+    assert await env.read_ok(table_address(8, 5)) == 0x123
+    await env.write_ok(channel_address(3, TRACK_FLOOR), 0x1234)
+    assert await env.read_ok(channel_address(3, TRACK_FLOOR)) == 0x1234
+    await env.write_ok(channel_address(3, TRACK_FLOOR), 0x4321)
+
+    # After the apply the checked table is active and the lock is gone
+    env.ingress.start_mark(3)
+    await ClockCycles(dut.clk, 60)
+    assert not (await env.read_ok(channel_address(3, STATUS))) & STATUS_PENDING
+    assert await read_active_table(env, 3) == checked
+    await env.write_ok(table_address(3, 40), 0x77)
+    assert await env.read_ok(table_address(3, 40)) == 0x77
+    await env.write_ok(table_address(3, 40), checked[40])
+
+    # A table write right behind the COMMIT waits for the check, then meets the lock
+    again.words[CONFIG] ^= 0x2
+    await env.write_ok(channel_address(3, CONFIG), again.words[CONFIG])
+    checker.shadow[3] = again.copy()
+    assert checker.expect(3)[0] == REASON_NONE
+    commit_write = env.axil.init_write(channel_address(3, COMMIT), (1).to_bytes(4, "little"))
+    table_write = env.axil.init_write(table_address(3, 7),
+                                      ((checked[7] + 9) & 0x1FF).to_bytes(4, "little"))
+    await commit_write.wait()
+    await table_write.wait()
+    assert commit_write.data.resp == AxiResp.OKAY
+    assert table_write.data.resp == AxiResp.SLVERR
+    status = await env.wait_check(3)
+    assert status & STATUS_PENDING and (status >> STATUS_REASON_SHIFT) & 7 == REASON_NONE
+    assert await shadow_table(3) == checked
+    env.ingress.start_mark(3)
+    await ClockCycles(dut.clk, 60)
+    assert await read_active_table(env, 3) == checked
+
+    # Immediate commits are never pending for the host: the write waits for the copy
+    for enable in (0, 1):
+        step = again.copy()
+        step.words[CONFIG] = (again.words[CONFIG] & ~1) | enable
+        await env.write_ok(channel_address(3, CONFIG), step.words[CONFIG])
+        checker.shadow[3] = step.copy()
+        expected = checker.expect(3)
+        assert expected[0] == REASON_NONE and expected[3] == 1
+        expected_active = await shadow_table(3)
+        value = (expected_active[7] + 17) & 0x1FF
+        commit_write = env.axil.init_write(channel_address(3, COMMIT), (1).to_bytes(4, "little"))
+        table_write = env.axil.init_write(table_address(3, 7), value.to_bytes(4, "little"))
+        await commit_write.wait()
+        await table_write.wait()
+        assert commit_write.data.resp == AxiResp.OKAY
+        assert table_write.data.resp == AxiResp.OKAY
+        status = await env.wait_check(3)
+        assert (status >> STATUS_REASON_SHIFT) & 7 == REASON_NONE
+        await ClockCycles(dut.clk, 60)
+        assert env.ingress.commits[-1].immediate
+        # The apply copied the table as checked, without the write behind it
+        assert await env.read_ok(table_address(3, 7)) == value
+        assert await read_active_table(env, 3) == expected_active
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_rate_pending_decrease(dut):
+    """A pending RATE decrease frees nothing until it applies, also when it applies
+    while the channel's own next commit is being checked."""
+    rng = random.Random(93)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+
+    async def commit_rate(channel, rate, reason):
+        s = checker.shadow[channel].copy() if checker.shadow[channel].enable else \
+            valid_settings(rng, size=0)
+        s.words[RATE] = rate
+        await checker.program(channel, s, None if checker.shadow[channel].enable
+                              else valid_table(rng, 0))
+        return await checker.commit(channel, reason)
+
+    for channel, rate in ((0, 8192), (1, 16384), (2, 16384), (3, 16384), (4, 8192)):
+        await commit_rate(channel, rate, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536
+
+    # Channel 0 asks for less, which only counts once applied
+    await commit_rate(0, 1024, REASON_NONE)
+    assert (await env.read_ok(channel_address(0, STATUS))) & STATUS_PENDING
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536
+    await commit_rate(5, 1024, REASON_RATE)
+
+    # The decrease applies while channel 0's next commit is checked. The others still
+    # carry 57,344, so 12,000 more must be refused although 1,024 left channel 0.
+    check = dut.u_commit_check
+    raised = {"cycle": None}
+
+    async def apply_during_check():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(check.state_reg.value) == 1 and int(check.channel_reg.value) == 0:
+                break
+        await RisingEdge(dut.clk)
+        raised["cycle"] = env.cycle
+        env.ingress.start_mark(0)
+
+    watcher = cocotb.start_soon(apply_during_check())
+    s = checker.shadow[0].copy()
+    s.words[RATE] = 12000
+    await checker.program(0, s)
+    commits_before = len(env.ingress.commits)
+    await env.write_ok(channel_address(0, COMMIT), 1)
+    status = await env.wait_check(0)
+    await watcher
+    assert raised["cycle"] is not None
+    assert env.ingress.applies[-1][1] == 0
+    reason = (status >> STATUS_REASON_SHIFT) & 7
+    assert reason == REASON_RATE, f"REASON {reason}, expected RATE"
+    assert len(env.ingress.commits) == commits_before
+    checker.reasons[REASON_RATE] = checker.reasons.get(REASON_RATE, 0) + 1
+
+    # Now applied, the freed rate goes to another channel
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536 - 7168
+    await commit_rate(5, 1024, REASON_NONE)
+    await commit_rate(0, 12000, REASON_RATE)
+    # A pending increase counts at once
+    await commit_rate(0, 7168, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536
+    await commit_rate(5, 4096, REASON_RATE)
+    env.ingress.start_mark(0)
+    await commit_rate(4, 1024, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read_ok(TOTAL_RATE) == 65536
+    await commit_rate(5, 8192, REASON_RATE)
 
 
 # Raw AXI4-Lite driving, for ordering, backpressure and reset cases
@@ -1156,7 +1391,7 @@ async def raw_read(dut, address, r_delay=0):
         await RisingEdge(dut.clk)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_axi_ordering_and_reset(dut):
     """AW/W in any order, held responses, empty strobes, and resets in mid-traffic."""
     rng = random.Random(97)
@@ -1205,12 +1440,27 @@ async def test_axi_ordering_and_reset(dut):
     await RisingEdge(dut.clk)
     dut.s_axil_awvalid.value = 0
     dut.s_axil_wvalid.value = 0
-    dut.s_axil_arvalid.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_araddr.value = ID
     dut.rst_n.value = 1
     commits_before = len(env.ingress.commits)
-    # An access in the first cycle after reset
-    data, response = await raw_read(dut, ID)
-    assert (data, response) == (ID_VALUE, 0)
+    # An access in the first cycle after reset is taken in that cycle
+    await ReadOnly()
+    for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
+        assert int(getattr(dut, name).value) == 1, f"{name} low in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_rready.value = 1
+    first_response = None
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            first_response = (int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value))
+            break
+    assert first_response == (ID_VALUE, 0), f"first read after reset gave {first_response}"
+    await RisingEdge(dut.clk)
+    dut.s_axil_rready.value = 0
     data, response = await raw_read(dut, address)
     assert (data, response) == (0, 0)
     data, response = await raw_read(dut, channel_address(0, STATUS))
@@ -1248,7 +1498,7 @@ def pause_pattern(rng, probability):
         yield rng.random() < probability
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_axi_backpressure(dut):
     """Back-to-back transfers with random valid gaps and response backpressure."""
     rng = random.Random(101)
