@@ -388,9 +388,9 @@ The first failing check gives the reason.
        takes effect at the apply.
    * - DRAINING
      - 5
-     - A new ring is needed and both of the channel's ring slots are still in
-       use (an old ring that still drains, beside the active or a disabled
-       channel's ring).
+     - A new ring is needed and an old ring of the channel still drains
+       (STATUS.DRAINING). This includes the ring of a disabled channel whose
+       accepted symbols have not all been read.
    * - MEMORY
      - 3
      - A new ring is needed and it needs more granules than are free.

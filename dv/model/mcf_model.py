@@ -452,12 +452,12 @@ class Model:
     def commit(self, channel, config, cycle, draining=False):
         """Check a commit as the register block does and apply or hold it; returns the reason."""
         model = self.channels[channel]
-        if not config.range_ok():
-            return REASON_RANGE
         if not config.enable:
             model.pending = None
             model.apply(config, cycle)
             return REASON_NONE
+        if not config.range_ok():
+            return REASON_RANGE
         if model.pending is not None:
             return REASON_PENDING
         if self.committed_rate(channel) + config.rate > 65536:

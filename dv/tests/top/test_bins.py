@@ -68,7 +68,7 @@ async def run_group(env, rng, channels, size, prefixes):
                 sample_checked(size, order, CLASSES[index])
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def bins_every_size_and_order(dut):
     env = TopEnv(dut, seed=11)
     rng = np.random.default_rng(11)
@@ -88,7 +88,7 @@ async def bins_every_size_and_order(dut):
     assert cross.coverage == cross.size, f"size x order x class: {cross.coverage} of {cross.size} bins passed"
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def nco_phase_continuity(dut):
     """Large, wrapping and changing frequencies with the input carrying the same offset, so a
     phase slip shows as a spectrum error. Gaps are idle beats (counted samples) and idle time."""
@@ -127,7 +127,7 @@ async def nco_phase_continuity(dut):
     await env.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def zero_and_full_scale(dut):
     """All-zero symbol (fixed exponent rule) and full-scale -32768 samples."""
     env = TopEnv(dut, seed=13)

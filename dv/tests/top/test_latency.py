@@ -81,7 +81,7 @@ async def run_mix(env, rng, roles, drain_cycles):
     await env.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def small_channels_beside_large(dut):
     """Three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels."""
     env = TopEnv(dut, seed=31)
@@ -100,7 +100,7 @@ async def small_channels_beside_large(dut):
     await run_mix(env, rng, roles, 200000)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def sixteen_aligned_large(dut):
     """16 aligned 2,048-point channels at 30.72 Msps, two of them acquiring."""
     env = TopEnv(dut, seed=32)
@@ -116,7 +116,7 @@ async def sixteen_aligned_large(dut):
     await run_mix(env, rng, roles, 150000)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def slow_large_with_fast_small(dut):
     """13 2,048-point channels at 7.68 Msps with 3 256-point channels at 122.88 Msps."""
     env = TopEnv(dut, seed=33)

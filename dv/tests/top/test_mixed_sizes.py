@@ -51,11 +51,11 @@ async def large_then_small(dut, seed, ready_probability):
     await env.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def large_then_small_no_backpressure(dut):
     await large_then_small(dut, 21, 1.0)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def large_then_small_random_backpressure(dut):
     await large_then_small(dut, 22, 0.35)

@@ -35,7 +35,7 @@ async def setup_channels(env, rng, count, sizes):
     return chosen
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def utilization_full_load(dut):
     """Eight channels of random sizes at the full admitted rate, random start offsets."""
     env = TopEnv(dut, seed=41)
@@ -57,7 +57,7 @@ async def utilization_full_load(dut):
     await env.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def utilization_backlog(dut):
     """Credits held while random-size symbols queue up, then released at once."""
     env = TopEnv(dut, seed=42)

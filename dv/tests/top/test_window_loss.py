@@ -25,7 +25,7 @@ def snir_db(records, transmitted):
     return 10 * np.log10(signal / error)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
 async def hanning_loss(dut):
     env = TopEnv(dut, seed=51)
     rng = np.random.default_rng(51)

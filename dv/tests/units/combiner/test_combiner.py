@@ -357,7 +357,7 @@ async def start(dut):
     dut.result_job.value = 0
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def full_rate(dut):
     """Ready always high: exact readout time, latency and the window at every order."""
     await start(dut)
@@ -382,7 +382,7 @@ async def full_rate(dut):
     )
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def backpressure(dut):
     """Random tready and gaps in the FFT stream, sizes and tags at random."""
     await start(dut)
@@ -396,7 +396,7 @@ async def backpressure(dut):
         assert [record_channel for record_channel in bench.sent] == [r.channel for r in records]
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def store_full(dut):
     """Output stalled until the store fills with 256-point records, then released."""
     await start(dut)
@@ -428,7 +428,7 @@ async def store_full(dut):
     assert bench.free == STORE_WORDS
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def reset_in_traffic(dut):
     """Reset while records are in the store and in the pipeline, then traffic from the first cycle."""
     await start(dut)

@@ -146,7 +146,7 @@ class Chain:
         assert 2**20 * 0.999 <= peak < 2**21 * 1.001, f"unwindowed peak {peak} outside [2^20, 2^21)"
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def chain_random(dut):
     """Random sizes, orders and signal classes through the whole back end, with random tready."""
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())

@@ -238,7 +238,7 @@ def seed_of(name):
     return int(os.environ.get("RANDOM_SEED_BASE", "1")) * 1000 + sum(map(ord, name))
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_error_tone_and_random(dut):
     """Error against NumPy double precision for full-scale tones and random input."""
     bench = Bench(dut, seed_of("error"))
@@ -282,7 +282,7 @@ async def test_error_tone_and_random(dut):
     )
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_phase_continuity(dut):
     """A tone derotated at its own frequency stays constant across prefixes and gaps."""
     bench = Bench(dut, seed_of("continuity"))
@@ -329,7 +329,7 @@ async def test_phase_continuity(dut):
         assert spread < 4.0, f"phase not continuous, deviation {spread:.2f}"
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_pending_frequency(dut):
     """A written frequency is taken at the channel's next record job and nowhere else."""
     bench = Bench(dut, seed_of("pending"))
@@ -377,7 +377,7 @@ async def test_pending_frequency(dut):
     assert (frequencies >> (7 * 32)) & MASK == 0
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_restart_and_epoch(dut):
     """Restart zeroes the mark phase, and estimates and raises advance the epoch."""
     bench = Bench(dut, seed_of("restart"))
@@ -416,7 +416,7 @@ async def test_restart_and_epoch(dut):
     assert unpack_job(dut.rotated_job.value.to_unsigned())["epoch"] == 2
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_shift_and_rounding(dut):
     """Every shift scales by 2^shift, rounds half up, and clamps at the 18-bit range."""
     bench = Bench(dut, seed_of("shift"))
@@ -469,7 +469,7 @@ async def test_shift_and_rounding(dut):
     assert set(outputs.imag) == {131071.0, -131072.0}
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_analysis_passes(dut):
     """Half-bin shift on the odd pass, exact even pass, per-buffer stamps."""
     bench = Bench(dut, seed_of("analysis"))
@@ -511,7 +511,7 @@ async def test_analysis_passes(dut):
         assert np.array_equal(outputs, references)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_random_back_to_back(dut):
     """Random records and analysis passes, back to back, with writes at random cycles."""
     bench = Bench(dut, seed_of("random"))
@@ -571,7 +571,7 @@ async def test_random_back_to_back(dut):
         assert (frequencies >> (32 * channel)) & MASK == bench.model.frequency[channel]
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_reset_mid_job(dut):
     """Reset in the middle of a job drops its words and clears every context."""
     bench = Bench(dut, seed_of("reset"))

@@ -103,7 +103,7 @@ def analysis_job(channel, buffer, size, odd):
     return {"kind": KIND_ANALYSIS, "pass_odd": odd, "buffer": buffer, "channel": channel, "size": size}
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_copy_analysis_and_reads(dut):
     """Copies and write-backs land at the specified words, reads see them on both ports."""
     bench = RetentionBench(dut, 11)
@@ -142,7 +142,7 @@ async def test_copy_analysis_and_reads(dut):
     assert bench.checked_reads >= 2 * total, bench.checked_reads
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_read_after_write(dut):
     """A read in the cycle after a write returns the new word; in the same cycle, the old one."""
     bench = RetentionBench(dut, 12)

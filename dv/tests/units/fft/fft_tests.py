@@ -45,7 +45,7 @@ async def run_jobs(dut, jobs, bench=None, seed=1):
     return check_jobs(dut._log, jobs, stray, missing, MINIMUM_DB), bench
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def random_full_scale_data(dut):
     rng = np.random.default_rng(101)
     sequence = Sequence(rng)
@@ -57,7 +57,7 @@ async def random_full_scale_data(dut):
     dut._log.info(f"random full-scale: worst SQNR {worst:.1f} dB")
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def single_tones(dut):
     rng = np.random.default_rng(102)
     sequence = Sequence(rng)
@@ -73,7 +73,7 @@ async def single_tones(dut):
     dut._log.info(f"single tones: worst SQNR {worst:.1f} dB")
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def sparse_inputs(dut):
     rng = np.random.default_rng(103)
     sequence = Sequence(rng)
@@ -90,7 +90,7 @@ async def sparse_inputs(dut):
     dut._log.info(f"sparse inputs: worst SQNR {worst:.1f} dB")
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def low_level_inputs(dut):
     # Lowest level that the input normalization delivers: a peak of 2^15 on one
     # component, which a rotation by 45 degrees brings to about 2^14.5 on each.
@@ -114,7 +114,7 @@ async def low_level_inputs(dut):
         assert not np.any(job.bins), f"{job.label}: nonzero bins for zero input"
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def doubled_size(dut):
     rng = np.random.default_rng(105)
     sequence = Sequence(rng)
@@ -185,17 +185,17 @@ async def mixed_sizes(dut, gaps, seed):
     dut._log.info(f"{len(jobs)} mixed jobs, gaps {gaps}: worst SQNR {worst:.1f} dB")
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def mixed_sizes_back_to_back(dut):
     await mixed_sizes(dut, False, 106)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def mixed_sizes_random_gaps(dut):
     await mixed_sizes(dut, True, 107)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def latency(dut):
     rng = np.random.default_rng(108)
     sequence = Sequence(rng)

@@ -255,7 +255,7 @@ async def start(dut):
 SIZES = [256, 512, 1024, 2048]
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_each_size_alone(dut):
     """Every size alone after an idle gap, several signal classes."""
     rng = np.random.default_rng(1)
@@ -288,7 +288,7 @@ async def test_each_size_alone(dut):
     dut._log.info("worst SQNR %.1f dB", worst)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_large_then_small(dut):
     """A 2,048-point job followed back to back by nine 256-point jobs."""
     rng = np.random.default_rng(2)
@@ -310,7 +310,7 @@ async def test_large_then_small(dut):
         assert harness.jobs[job_id]["out_first"] == previous["out_last"] + 1
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_mixed_with_gaps(dut):
     """Random sizes, back to back and with gaps, including alternating 256 and 2,048."""
     rng = np.random.default_rng(3)
@@ -330,7 +330,7 @@ async def test_mixed_with_gaps(dut):
         assert record["sqnr"] >= SQNR_TARGET_DB
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_latency_recovers(dut):
     """Latency of each size alone and right behind a 2,048-point job."""
     rng = np.random.default_rng(4)
@@ -361,7 +361,7 @@ async def test_latency_recovers(dut):
         assert latency[(points, "alone")] <= big
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_gap_sweep(dut):
     """256-point jobs behind a 2,048-point job with gaps around each skippable delay."""
     rng = np.random.default_rng(6)
@@ -385,7 +385,7 @@ async def test_gap_sweep(dut):
         assert record["out_first"] > harness.jobs[identity - 1]["out_last"]
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_reset_mid_traffic(dut):
     """Reset while a job is in the pipeline, then jobs from the first cycle after reset."""
     rng = np.random.default_rng(5)

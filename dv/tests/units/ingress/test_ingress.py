@@ -303,7 +303,7 @@ async def enable(bench, channel, config):
         await bench.run(1)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def framing_and_descriptors(dut):
     """Prefix removal, descriptor fields and ring contents on interleaved channels."""
     bench = Bench(dut, seed=11)
@@ -342,7 +342,7 @@ async def framing_and_descriptors(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def peak_ignores_prefix_and_idle(dut):
     """The normalization peak comes from the useful samples alone, never from prefix or idle beats."""
     bench = Bench(dut, seed=12)
@@ -364,7 +364,7 @@ async def peak_ignores_prefix_and_idle(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def drops_and_policing(dut):
     """Disabled, idle, short, reserved and policed beats are dropped and counted."""
     bench = Bench(dut, seed=22)
@@ -412,7 +412,7 @@ async def drops_and_policing(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def overrun_rollback(dut):
     """A full ring and a full job queue discard the symbol and roll its space back."""
     bench = Bench(dut, seed=33)
@@ -449,7 +449,7 @@ async def overrun_rollback(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def commit_apply_and_rings(dut):
     """Pending commits apply at a pilot start mark, old rings drain and return."""
     bench = Bench(dut, seed=44)
@@ -523,7 +523,7 @@ async def commit_apply_and_rings(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def random_traffic(dut):
     """Random symbols, errors and commits over many channels against the model."""
     bench = Bench(dut, seed=55)
@@ -563,7 +563,7 @@ async def random_traffic(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def reset_in_traffic(dut):
     """A reset in mid-symbol clears every channel, and a beat right after it is counted."""
     bench = Bench(dut, seed=66)
@@ -606,7 +606,7 @@ async def reset_in_traffic(dut):
     fresh.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def slow_symbol_deadline(dut):
     """A slow symbol's deadline is capped at the ring-hold bound."""
     bench = Bench(dut, seed=77)
@@ -624,7 +624,7 @@ async def slow_symbol_deadline(dut):
     bench.finish()
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def commit_meets_start_mark(dut):
     """A pilot start mark in the commit cycle keeps the old configuration, the next one applies."""
     bench = Bench(dut, seed=88)

@@ -292,7 +292,7 @@ def assert_back_to_back(jobs):
             f"{following['start']}")
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_edf_order(dut):
     """Queued records leave in effective-deadline order with the floor rule, back to back."""
     harness = Harness(dut)
@@ -323,7 +323,7 @@ async def test_edf_order(dut):
     dut._log.info("EDF order of %d records matches the model", len(expected))
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_credit_gating(dut):
     """Records wait for credits, the floor rule holds, counts saturate."""
     harness = Harness(dut)
@@ -369,7 +369,7 @@ async def test_credit_gating(dut):
     assert harness.credit(5) == 15
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_reorder_reservation(dut):
     """Dispatch stops once 4096 reorder words are reserved and resumes as words are read."""
     harness = Harness(dut)
@@ -394,7 +394,7 @@ async def test_reorder_reservation(dut):
     assert field(harness.jobs[4]["job"], JOB, "reorder_base") == 0
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_lookahead(dut):
     """Back-to-back jobs of mixed sizes leave no gap, and an idle dispatch is quick."""
     harness = Harness(dut)
@@ -424,7 +424,7 @@ async def test_lookahead(dut):
     assert busy == span
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_feeder_granules(dut):
     """The feeder follows the granule chain for both halves and releases the ring."""
     harness = Harness(dut)
@@ -474,7 +474,7 @@ async def test_feeder_granules(dut):
         assert harness.releases[-1] == (3, 1, ((first % 128) + half) // 128)
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_retention(dut):
     """Grant, skip, analysis feed, reservation by age, abort and release of buffers."""
     harness = Harness(dut)
@@ -595,7 +595,7 @@ async def test_retention(dut):
     assert field(granted, JOB, "copy") == 1 and field(granted, JOB, "buffer") == 2
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_random_traffic(dut):
     """Random records, credits, acquisitions and readout stalls: every record fed once, in order."""
     harness = Harness(dut)
@@ -662,7 +662,7 @@ async def test_random_traffic(dut):
     assert utilization >= 0.95
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms")  # cycle watchdog
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_reset_midtraffic(dut):
     """A reset in the middle of a job stops the feed and leaves no state behind."""
     harness = Harness(dut)
