@@ -23,9 +23,11 @@ module mcf_feeder #(
     input  wire                         load_slot,
     output wire                         near_end,
 
-    // Granule chain copy
+    // Granule chain copy, a reduced pool leaves the upper granule bits unused
     input wire                      chain_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MCF_GRANULE_W-1:0] chain_write_granule,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`MCF_GRANULE_W-1:0] chain_write_next,
 
     // Input memory and retention reads

@@ -27,6 +27,7 @@ module mcf_job_queue #(
   localparam ENTRIES = 16;
   localparam POINTER_W = 4;
   localparam COUNT_W = 5;
+  localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
   localparam RAM_DEPTH = NUM_CHANNELS * ENTRIES;
   localparam RAM_ADDRESS_W = (RAM_DEPTH <= 2) ? 1 : $clog2(RAM_DEPTH);
 
@@ -39,12 +40,14 @@ module mcf_job_queue #(
   reg [`MCF_CHANNEL_W-1:0] refill_channel_reg;
 
   wire [WIDTH-1:0] ram_read_data;
-  wire [7:0] write_slot = {push_channel, write_pointer_reg[push_channel]};
-  wire [POINTER_W-1:0] next_read_pointer = read_pointer_reg[pop_channel] + 1'b1;
-  wire [7:0] read_slot = {pop_channel, next_read_pointer};
+  wire [INDEX_W-1:0] push_index = push_channel[INDEX_W-1:0];
+  wire [INDEX_W-1:0] pop_index = pop_channel[INDEX_W-1:0];
+  wire [RAM_ADDRESS_W-1:0] write_slot = {push_index, write_pointer_reg[push_index]};
+  wire [POINTER_W-1:0] next_read_pointer = read_pointer_reg[pop_index] + 1'b1;
+  wire [RAM_ADDRESS_W-1:0] read_slot = {pop_index, next_read_pointer};
 
   // Entries left behind the popped head, not counting a push of this cycle
-  wire pop_leaves_entries = (count_reg[pop_channel] > 5'd1);
+  wire pop_leaves_entries = (count_reg[pop_index] > 5'd1);
   wire refill_from_ram = pop_valid && pop_leaves_entries;
 
   mcf_ram_1r1w #(
@@ -53,10 +56,10 @@ module mcf_job_queue #(
   ) u_entries (
       .clk          (clk),
       .write_enable (push_valid),
-      .write_address(write_slot[RAM_ADDRESS_W-1:0]),
+      .write_address(write_slot),
       .write_data   (push_data),
       .read_enable  (refill_from_ram),
-      .read_address (read_slot[RAM_ADDRESS_W-1:0]),
+      .read_address (read_slot),
       .read_data    (ram_read_data)
   );
 

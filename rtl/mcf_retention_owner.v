@@ -67,6 +67,8 @@ module mcf_retention_owner #(
   localparam CW = `MCF_CHANNEL_W;
   localparam BW = `MCF_RETENTION_ID_W;
   localparam TW = `MCF_TIME_W;
+  localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
+  localparam BUFFER_INDEX_W = (NUM_RETENTION <= 2) ? 1 : $clog2(NUM_RETENTION);
 
   // Buffer states
   localparam STATE_W = 3;
@@ -119,9 +121,9 @@ module mcf_retention_owner #(
           (owner_reg[buffer] == grant_request_channel);
       abort_hit[buffer] = owned[buffer] && !aborted_reg[buffer] &&
           ((apply_valid && (apply_channel == owner_reg[buffer])) ||
-           !channel_enable[owner_reg[buffer]]);
+           !channel_enable[owner_reg[buffer][INDEX_W-1:0]]);
       reserve_cancel[buffer] = (state_reg[buffer] == STATE_RESERVED) &&
-          (!channel_enable[owner_reg[buffer]] || !channel_acquiring[owner_reg[buffer]] ||
+          (!channel_enable[owner_reg[buffer][INDEX_W-1:0]] || !channel_acquiring[owner_reg[buffer][INDEX_W-1:0]] ||
            (age_reg[buffer] >= reserve_timeout));
     end
   end
@@ -144,12 +146,12 @@ module mcf_retention_owner #(
   // Lowest buffer of a set
   function [BW:0] lowest;
     input [NUM_RETENTION-1:0] set;
-    integer index;
+    integer position;
     begin
       lowest = {1'b0, {BW{1'b0}}};
-      for (index = NUM_RETENTION - 1; index >= 0; index = index - 1) begin
-        if (set[index]) begin
-          lowest = {1'b1, index[BW-1:0]};
+      for (position = NUM_RETENTION - 1; position >= 0; position = position - 1) begin
+        if (set[position]) begin
+          lowest = {1'b1, position[BW-1:0]};
         end
       end
     end
@@ -157,39 +159,51 @@ module mcf_retention_owner #(
 
   function [CW-1:0] lowest_channel;
     input [NUM_CHANNELS-1:0] set;
-    integer index;
+    integer position;
     begin
       lowest_channel = {CW{1'b0}};
-      for (index = NUM_CHANNELS - 1; index >= 0; index = index - 1) begin
-        if (set[index]) begin
-          lowest_channel = index[CW-1:0];
+      for (position = NUM_CHANNELS - 1; position >= 0; position = position - 1) begin
+        if (set[position]) begin
+          lowest_channel = position[CW-1:0];
         end
       end
     end
   endfunction
 
   // Grant decision
-  wire          request_ok = grant_request_valid && channel_acquiring[grant_request_channel] &&
-                             channel_enable[grant_request_channel] &&
+  wire          request_ok = grant_request_valid && channel_acquiring[grant_request_channel[INDEX_W-1:0]] &&
+                             channel_enable[grant_request_channel[INDEX_W-1:0]] &&
                              !(apply_valid && (apply_channel == grant_request_channel));
   wire holds_buffer = |owned_by_requester;
   wire holds_live = |(owned_by_requester & ~aborted_reg);
   wire [BW:0] reserved_pick = lowest(reserved_for_requester);
   wire [BW:0] free_pick = lowest(free);
-  wire queue_allows = !(|live_member) || oldest[grant_request_channel];
+  wire queue_allows = !(|live_member) || oldest[grant_request_channel[INDEX_W-1:0]];
   wire grant_reserved = request_ok && !holds_buffer && reserved_pick[BW];
   wire          grant_free = request_ok && !holds_buffer && !reserved_pick[BW] && free_pick[BW] &&
                              queue_allows;
   wire skip = request_ok && !holds_live && !grant_reserved && !grant_free;
-  wire queue_join = skip && !member_reg[grant_request_channel] && !reserved_pick[BW];
+  wire queue_join = skip && !member_reg[grant_request_channel[INDEX_W-1:0]] && !reserved_pick[BW];
 
   assign grant_valid  = grant_reserved || grant_free;
   assign grant_buffer = grant_reserved ? reserved_pick[BW-1:0] : free_pick[BW-1:0];
 
   // Reservation of one free buffer per cycle for the oldest queued channel
-  wire          reserve_fire = !grant_request_valid && (|live_member) && free_pick[BW];
-  wire [CW-1:0] reserve_channel = lowest_channel(oldest);
-  wire [  BW:0] abort_pick = lowest(abort_hit);
+  wire             reserve_fire = !grant_request_valid && (|live_member) && free_pick[BW];
+  wire    [CW-1:0] reserve_channel = lowest_channel(oldest);
+
+  // Owner of the lowest aborted buffer
+  reg     [CW-1:0] abort_owner;
+  integer          candidate;
+
+  always @(*) begin
+    abort_owner = owner_reg[0];
+    for (candidate = NUM_RETENTION - 1; candidate >= 0; candidate = candidate - 1) begin
+      if (abort_hit[candidate]) begin
+        abort_owner = owner_reg[candidate];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -301,15 +315,15 @@ module mcf_retention_owner #(
     end else begin
       member_reg <= live_member;
       if (queue_join) begin
-        member_reg[grant_request_channel] <= 1'b1;
+        member_reg[grant_request_channel[INDEX_W-1:0]] <= 1'b1;
         for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
           older_reg[channel*NUM_CHANNELS+{28'd0, grant_request_channel}] <= live_member[channel];
           older_reg[{28'd0, grant_request_channel}*NUM_CHANNELS+channel] <= 1'b0;
         end
       end else if (grant_free || grant_reserved) begin
-        member_reg[grant_request_channel] <= 1'b0;
+        member_reg[grant_request_channel[INDEX_W-1:0]] <= 1'b0;
       end else if (reserve_fire) begin
-        member_reg[reserve_channel] <= 1'b0;
+        member_reg[reserve_channel[INDEX_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -321,19 +335,19 @@ module mcf_retention_owner #(
       skipped_valid_reg       <= 1'b0;
       aborted_valid_reg       <= 1'b0;
     end else begin
-      analysis_done_valid_reg <= analysis_end_valid && !aborted_reg[analysis_end_buffer] &&
-          (state_reg[analysis_end_buffer] == STATE_RUNNING);
+      analysis_done_valid_reg <= analysis_end_valid && !aborted_reg[analysis_end_buffer[BUFFER_INDEX_W-1:0]] &&
+          (state_reg[analysis_end_buffer[BUFFER_INDEX_W-1:0]] == STATE_RUNNING);
       skipped_valid_reg <= skip;
-      aborted_valid_reg <= abort_pick[BW];
+      aborted_valid_reg <= |abort_hit;
     end
   end
 
   always @(posedge clk) begin
     analysis_done_buffer_reg  <= analysis_end_buffer;
-    analysis_done_pass_reg    <= pass_reg[analysis_end_buffer];
-    analysis_done_channel_reg <= owner_reg[analysis_end_buffer];
+    analysis_done_pass_reg    <= pass_reg[analysis_end_buffer[BUFFER_INDEX_W-1:0]];
+    analysis_done_channel_reg <= owner_reg[analysis_end_buffer[BUFFER_INDEX_W-1:0]];
     skipped_channel_reg       <= grant_request_channel;
-    aborted_channel_reg       <= owner_reg[abort_pick[BW-1:0]];
+    aborted_channel_reg       <= abort_owner;
   end
 
   assign analysis_done_valid   = analysis_done_valid_reg;

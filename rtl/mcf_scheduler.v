@@ -113,6 +113,8 @@ module mcf_scheduler #(
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = (CANDIDATES <= 2) ? 1 : $clog2(CANDIDATES);
   localparam INDEX_W = LEVELS;
+  localparam CHANNEL_INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
+  localparam BUFFER_INDEX_W = (NUM_RETENTION <= 2) ? 1 : $clog2(NUM_RETENTION);
   localparam LOOKAHEAD = 4;
   localparam FREE_W = `MCF_REORDER_ADDR_W + 1;
 
@@ -139,7 +141,7 @@ module mcf_scheduler #(
   wire [CW-1:0] symbol_channel = symbol_descriptor[`MCF_DESC_CHANNEL];
   wire                        push_valid = symbol_valid &&
       ({1'b0, symbol_channel} < NUM_CHANNELS[CW:0]) &&
-                                           !queue_full[symbol_channel];
+                                           !queue_full[symbol_channel[CHANNEL_INDEX_W-1:0]];
   wire commit_record;
   wire [CW-1:0] commit_channel;
 
@@ -376,7 +378,7 @@ module mcf_scheduler #(
 
   wire feeder_near_end;
   wire load_ready;
-  wire winner_record = (winner_index < NUM_CHANNELS);
+  wire winner_record = ({1'b0, winner_index} < NUM_CHANNELS[INDEX_W:0]);
   wire [CW-1:0] winner_channel;
   wire [`MCF_RETENTION_ID_W-1:0] winner_buffer;
 
@@ -389,8 +391,8 @@ module mcf_scheduler #(
 
   assign winner_channel = winner_wide[CW-1:0];
   assign winner_buffer  = winner_offset[`MCF_RETENTION_ID_W-1:0];
-  wire                winner_still = winner_record ? record_eligible[winner_channel] :
-                                                     analysis_pending[winner_buffer];
+  wire                winner_still = winner_record ? record_eligible[winner_channel[CHANNEL_INDEX_W-1:0]] :
+                                                     analysis_pending[winner_buffer[BUFFER_INDEX_W-1:0]];
   wire                commit_fire = winner_valid && winner_still && (settle_reg == {SETTLE_W{1'b0}}) &&
                                     !next_valid_reg && feeder_near_end;
   wire commit_analysis = commit_fire && !winner_record;
@@ -422,8 +424,8 @@ module mcf_scheduler #(
   reg [JW-1:0] analysis_job;
 
   always @(*) begin
-    analysis_job                = analysis_job_reg[winner_buffer];
-    analysis_job[`MCF_JOB_PASS] = analysis_pass[winner_buffer];
+    analysis_job                = analysis_job_reg[winner_buffer[BUFFER_INDEX_W-1:0]];
+    analysis_job[`MCF_JOB_PASS] = analysis_pass[winner_buffer[BUFFER_INDEX_W-1:0]];
   end
 
   // Retention grant for acquisition pilots, one cycle after commit

@@ -55,6 +55,7 @@ module mcf_top #(
 
   localparam CW = `MCF_CHANNEL_W;
   localparam INPUT_ADDR_W = `MCF_INPUT_ADDR_W;
+  localparam MEMORY_ADDRESS_W = (INPUT_WORDS <= 2) ? 1 : $clog2(INPUT_WORDS);
 
   // Time base
   wire [`MCF_TIME_W-1:0] time_now;
@@ -77,11 +78,16 @@ module mcf_top #(
   wire [           NUM_CHANNELS-1:0] channel_acquiring;
 
   // Input memory
+  // A reduced input memory leaves the upper address bits unused
   wire                               memory_write_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [           INPUT_ADDR_W-1:0] memory_write_address;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         `MCF_IN_WORD_W-1:0] memory_write_data;
   wire                               memory_read_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [           INPUT_ADDR_W-1:0] memory_read_address;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         `MCF_IN_WORD_W-1:0] memory_read_data;
 
   // Granule chain copy and ring release
@@ -312,10 +318,10 @@ module mcf_top #(
   ) u_input_memory (
       .clk          (clk),
       .write_enable (memory_write_valid),
-      .write_address(memory_write_address),
+      .write_address(memory_write_address[MEMORY_ADDRESS_W-1:0]),
       .write_data   (memory_write_data),
       .read_enable  (memory_read_valid),
-      .read_address (memory_read_address),
+      .read_address (memory_read_address[MEMORY_ADDRESS_W-1:0]),
       .read_data    (memory_read_data)
   );
 
