@@ -25,11 +25,11 @@ def prepare(row, work):
     lines = target.read_text(encoding="utf-8").splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved with edits above it; it is gone only if the text is not unique
+        # The line may have moved with edits above it: take the nearest line with the old text
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return None
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines), encoding="utf-8")
@@ -51,6 +51,8 @@ def run_one(row, work, timeout):
     log = result.stdout + result.stderr
     (copy / "test.log").write_text(log, encoding="utf-8")
     if result.returncode == 0:
+        if prove_equivalent(row, work, timeout):
+            return "equivalent", "test passed, eqy proved the mutant equivalent"
         return "survived", "test passed"
     build = Path("build") / "mutants" / row["id"] / "sim"
     executables = [path for path in build.glob("*/*") if path.is_file() and os.access(path, os.X_OK)
@@ -58,6 +60,26 @@ def run_one(row, work, timeout):
     if not executables:
         return "error", "the mutant did not build (not a kill)"
     return "killed", f"killed by {row['test']}"
+
+
+def prove_equivalent(row, work, timeout):
+    """Run the row's eqy proof, if it has one, between rtl/ and the mutated copy."""
+    template = Path("dv/mutants/eqy") / f"{row['id']}.eqy"
+    if not template.exists():
+        return False
+    folder = (Path(work) / row["id"] / "eqy").resolve()
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    text = template.read_text().replace("@ROOT@", str(Path.cwd().resolve()))
+    text = text.replace("@MUTANT@", str((Path(work) / row["id"]).resolve()))
+    (folder / "proof.eqy").write_text(text)
+    try:
+        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
 def main():
@@ -81,7 +103,8 @@ def main():
         outcomes = dict(zip((row["id"] for row in ready),
                             pool.map(lambda row: run_one(row, args.work, args.timeout), ready)))
 
-    counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0, "gone": 0, "waiting": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0, "gone": 0,
+              "waiting": 0}
     for row in rows:
         if not row["test"]:
             counts["waiting"] += 1

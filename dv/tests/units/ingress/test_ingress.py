@@ -196,6 +196,13 @@ class Bench:
         beat = self.beats.popleft() if self.beats else None
         if beat is None:
             dut.s_axis_tvalid.value = 0
+        elif beat[0] == "idle":
+            # No transfer, but the other stream signals carry junk, as AXI4-Stream allows
+            _, channel, data = beat
+            dut.s_axis_tvalid.value = 0
+            dut.s_axis_tdest.value = channel
+            dut.s_axis_tdata.value = data
+            dut.s_axis_tuser.value = 1
         else:
             channel, data, start, kind = beat
             dut.s_axis_tvalid.value = 1
@@ -355,6 +362,9 @@ async def peak_ignores_prefix_and_idle(dut):
         for index in range(config.prefix // 2):
             channel, _, start, kind = beats[index]
             beats[index] = (channel, loud, start, kind)
+        # Cycles without a transfer between the useful beats carry full-scale junk
+        for index in range(len(beats) - 1, config.prefix // 2, -7):
+            beats.insert(index, ("idle", 3, loud))
         bench.beats.extend(beats)
         # Idle beats of the same channel after the symbol, at full scale
         bench.beats.extend([(3, loud, 0, TYPE_DATA)] * 4)
