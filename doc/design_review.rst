@@ -25,9 +25,9 @@ First review
      - One circular reorder store of 4,096 pair words with space reserved
        at dispatch and freed as read. Wrap bins are latched when written, so
        readout takes exactly N/2 cycles.
-     - ``top/test_records.py::test_big_then_small`` with and without
-       backpressure, the utilization test, and the reorder checker's
-       write-on-free-word assertion.
+     - ``top/test_mixed_sizes.py`` with and without backpressure,
+       ``top/test_utilization.py``, and the reorder checker's assertion that
+       every write lands on a free word.
    * - 16 aligned 2,048-point channels at 30.72 Msps. EDF legally served the
        last one about 18,000 cycles after its last sample, but its ring had
        room for only 8,192 cycles of new samples.
@@ -35,16 +35,15 @@ First review
      - Space is taken granule by granule with rollback, record deadlines are
        capped at the hold bound H = 36,864 cycles and rings are sized for
        min(2T + 5 us, H). The input memory grew to 40,960 words.
-     - ``top/test_latency.py`` mixes with 16 x 2,048 points at 30.72 Msps
-       and 13 x 7.68 Msps with 3 x 122.88 Msps.
+     - ``top/test_latency.py::sixteen_aligned_large`` and
+       ``::slow_large_with_fast_small``.
    * - Three 256-point channels without prefix finishing just after a
        4,096-point analysis pass started missed 2T + 5 us.
      - High
      - The doubled-size DFT is two N-point passes, the odd half with a
        half-bin shift in the derotator. No job is longer than 1,024 cycles.
-     - ``top/test_latency.py`` with three 256-point channels at 122.88 Msps
-       and analysis jobs running, and ``units/fft/test_fft.py`` doubled-size
-       halves.
+     - ``top/test_latency.py::small_channels_beside_large`` with analysis
+       jobs running, and the ``doubled_size`` test of ``units/fft``.
    * - A channel resized or disabled during its odd-half pass had its
        buffer freed at once and given to another channel, which the old pass
        then overwrote.
@@ -66,8 +65,8 @@ First review
      - High
      - 24-bit output bins with the block exponent from the frame's largest
        magnitude.
-     - ``top/test_records.py`` SQNR checks on sparse, tone and full records
-       at every order and size.
+     - ``top/test_bins.py::bins_every_size_and_order`` on sparse, tone and
+       full records at every order and size.
    * - Tag compare, alignment, add, overflow test and halving in one cycle
        came to about 2.05 ns against 2.034 ns.
      - Medium
@@ -111,7 +110,8 @@ Second review
      - High
      - Reset voids all credits, and the host loads the equalizer's free
        slot count through the per-channel CREDIT register.
-     - ``top/test_control.py`` reset in mid-traffic and credit load.
+     - ``top/test_control.py::reset_in_mid_traffic`` and
+       ``top/test_isolation.py::test_credit_load_after_reset``.
    * - At Q = 2 the split-peak test rejected valid peaks, because a
        doubled-size main lobe always spans two bins.
      - Medium
