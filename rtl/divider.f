@@ -1,0 +1,2 @@
+rtl/mcf_divider_stage.v
+rtl/mcf_divider.v
