@@ -4,7 +4,9 @@ PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+STA       ?= sta
 BUILD     ?= build
+JOBS      ?= 4
 
 TOP      := mcf_top
 FILELIST := rtl/mcf_top.f
@@ -14,35 +16,74 @@ REDUCED_SLANG := -G NUM_CHANNELS=4 -G INPUT_WORDS=8192 -G NUM_RETENTION=2
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top synth clean
+# Synthesis to ASAP7 RVT at the slow corner
+FLOW_HOME  ?= /opt/orfs/flow
+SYNTH_DIR  := $(BUILD)/synth
+ASAP7_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIB_NAMES := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123
+SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/,$(addsuffix .lib,$(SYNTH_LIB_NAMES)))
+SYNTH_UNITS ?= mcf_fft mcf_registers mcf_ingress mcf_scheduler mcf_derotator mcf_window_combiner \
+	mcf_retention mcf_top
+SYNTH_JOBS ?= 4
+SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top mutants formal synth clean
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint: lint-verilator lint-slang
 
+# Units built ahead of their wiring into the top are linted on their own
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl -f $(FILELIST) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall -Irtl -f $(FILELIST) --top-module $(TOP) $(REDUCED)
+	$(VERILATOR) --lint-only -Wall -Irtl -f rtl/divider.f --top-module mcf_divider
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/mcf_inverse_table.v --top-module mcf_inverse_table
 
 lint-slang:
-	$(SLANG) -Irtl -f $(FILELIST) --top $(TOP) -Wextra --error-limit=0
-	$(SLANG) -Irtl -f $(FILELIST) --top $(TOP) -Wextra --error-limit=0 $(REDUCED_SLANG)
+	$(SLANG) -Irtl -f $(FILELIST) --top $(TOP) -Wextra -Werror --error-limit=0
+	$(SLANG) -Irtl -f $(FILELIST) --top $(TOP) -Wextra -Werror --error-limit=0 $(REDUCED_SLANG)
+	$(SLANG) -Irtl -f rtl/divider.f --top mcf_divider -Wextra -Werror --error-limit=0
+	$(SLANG) -Irtl rtl/mcf_inverse_table.v --top mcf_inverse_table -Wextra -Werror --error-limit=0
 
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/elab.log
 
+# The top-level modules share one build, so each test file stays on one worker
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
 
 test-units:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/units
 
 test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/top
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py
+
+formal:
+	cd formal && sby -f scheduler.sby
+
+synth: $(SYNTH_LIBS)
+	$(SYNTH_ENV) SYNTH_STAGE=elaborate $(YOSYS) -q -l $(SYNTH_DIR)/elaborate.log -c syn/synth.tcl
+	$(MAKE) -j$(SYNTH_JOBS) $(addprefix $(SYNTH_DIR)/netlist_,$(addsuffix .v,$(SYNTH_UNITS)))
+	$(SYNTH_ENV) $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.log
+	$(PYTHON) syn/summarize.py $(SYNTH_DIR)
+
+$(SYNTH_DIR)/netlist_%.v: $(SYNTH_DIR)/coarse.il
+	$(SYNTH_ENV) SYNTH_STAGE=map SYNTH_UNIT=$* $(YOSYS) -q -l $(SYNTH_DIR)/map_$*.log -c syn/synth.tcl
+
+$(SYNTH_DIR)/%.lib:
+	mkdir -p $(SYNTH_DIR)
+	if [ -f $(ASAP7_LIBS)/$*.lib.gz ]; then gunzip -c $(ASAP7_LIBS)/$*.lib.gz > $@; \
+	else cp $(ASAP7_LIBS)/$*.lib $@; fi
 
 clean:
 	rm -rf $(BUILD)

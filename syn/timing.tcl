@@ -1,0 +1,59 @@
+# Slow-corner timing of the synthesized mcf_top, before placement
+set synth_dir $::env(SYNTH_DIR)
+set units {u_ingress u_scheduler u_derotator u_fft u_retention u_window_combiner u_registers}
+
+# The ASAP7 Liberty files put timing groups on some output pins
+suppress_msg 1212
+
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+read_liberty $synth_dir/ram_macros.lib
+foreach netlist [glob $synth_dir/netlist_*.v] {
+  read_verilog $netlist
+}
+link_design mcf_top
+read_sdc syn/constraints.sdc
+
+# Worst setup slack by the unit that holds the endpoint. A found path is read
+# at once, because the next search frees it.
+proc worst_path {label pins} {
+  set worst ""
+  if {[llength $pins] > 0} {
+    set paths [find_timing_paths -path_delay max -to $pins]
+    if {[llength $paths] > 0} {
+      set path [lindex $paths 0]
+      set worst [list [get_property $path slack] \
+          [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]]]
+    }
+  }
+  return $worst
+}
+
+proc print_worst {label worst} {
+  if {$worst eq ""} {
+    puts [format "unit %-18s slack none" $label]
+  } else {
+    puts [format "unit %-18s slack %8.1f  %s -> %s" $label {*}$worst]
+  }
+}
+
+foreach unit $units {
+  print_worst $unit [worst_path $unit [get_pins -quiet -filter "direction == input" $unit/*/*]]
+}
+set memory_worst [worst_path top [get_pins -quiet -filter "direction == input" u_input_memory/*]]
+set output_worst [worst_path top [all_outputs]]
+if {$memory_worst eq "" || ($output_worst ne "" && [lindex $output_worst 0] < [lindex $memory_worst 0])} {
+  print_worst top $output_worst
+} else {
+  print_worst top $memory_worst
+}
+
+# Ten worst endpoints, then the worst path in full
+puts "worst paths"
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} \
+    > $synth_dir/worst_paths.txt
+report_tns
+report_wns
