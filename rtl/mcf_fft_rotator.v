@@ -110,12 +110,14 @@ module mcf_fft_rotator #(
 
   // Control delay
   reg [CONTROL_W-1:0] control_reg[0:LATENCY-1];
-  reg [  LATENCY-1:0] valid_reg;
+  reg [LATENCY-1:0] valid_reg;
+
+  integer stage;
 
   always @(posedge clk) begin
     control_reg[0] <= {in_size, in_position};
-    for (i = 1; i < LATENCY; i = i + 1) begin
-      control_reg[i] <= control_reg[i-1];
+    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+      control_reg[stage] <= control_reg[stage-1];
     end
   end
 

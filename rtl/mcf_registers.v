@@ -467,9 +467,11 @@ module mcf_registers #(
     end
   end
 
+  integer quad_index;
+
   always @(posedge clk) begin
-    for (quad = 0; quad < 4; quad = quad + 1) begin
-      rate_quad_reg[quad] <= rate_quad[quad];
+    for (quad_index = 0; quad_index < 4; quad_index = quad_index + 1) begin
+      rate_quad_reg[quad_index] <= rate_quad[quad_index];
     end
     total_rate_reg <= {3'd0, rate_quad_reg[0]} + {3'd0, rate_quad_reg[1]}
         + {3'd0, rate_quad_reg[2]} + {3'd0, rate_quad_reg[3]};

@@ -131,6 +131,7 @@ module mcf_retention_owner #(
   // Oldest queued channel
   reg [NUM_CHANNELS-1:0] oldest;
   integer channel, other;
+  integer queue_channel;
 
   always @(*) begin
     for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
@@ -316,9 +317,11 @@ module mcf_retention_owner #(
       member_reg <= live_member;
       if (queue_join) begin
         member_reg[grant_request_channel[INDEX_W-1:0]] <= 1'b1;
-        for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
-          older_reg[channel*NUM_CHANNELS+{28'd0, grant_request_channel}] <= live_member[channel];
-          older_reg[{28'd0, grant_request_channel}*NUM_CHANNELS+channel] <= 1'b0;
+        for (
+            queue_channel = 0; queue_channel < NUM_CHANNELS; queue_channel = queue_channel + 1
+        ) begin
+          older_reg[queue_channel*NUM_CHANNELS+{28'd0, grant_request_channel}] <= live_member[queue_channel];
+          older_reg[{28'd0, grant_request_channel}*NUM_CHANNELS+queue_channel] <= 1'b0;
         end
       end else if (grant_free || grant_reserved) begin
         member_reg[grant_request_channel[INDEX_W-1:0]] <= 1'b0;

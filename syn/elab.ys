@@ -2,6 +2,7 @@
 read_slang -I rtl -f rtl/mcf_top.f --top mcf_top
 hierarchy -check -top mcf_top
 proc
+check -assert
 flatten
 opt_clean
 check -assert
