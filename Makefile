@@ -29,13 +29,18 @@ SYNTH_UNITS ?= mcf_fft mcf_registers mcf_ingress mcf_scheduler mcf_derotator mcf
 SYNTH_JOBS ?= 4
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top mutants formal synth clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-top mutants formal synth clean
 
 all: ci
 
 ci: lint elab test mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
+
+lint-format:
+	@for file in rtl/*.v; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not Verible-formatted: $$file"; exit 1; }; \
+	done
 
 # Units built ahead of their wiring into the top are linted on their own
 lint-verilator:

@@ -71,7 +71,10 @@ First review
        came to about 2.05 ns against 2.034 ns.
      - Medium
      - Operands are aligned in the register stage before the butterfly.
-     - ``make synth`` timing run (not run yet, see the known issues).
+     - ``make synth`` at the slow corner before placement: every butterfly
+       and alignment path of ``u_fft`` meets, and the unit's worst path is
+       the stage 7 twiddle multiply with +329 ps. The whole design's worst
+       slack is +216 ps, on the ingress commit path.
 
 Second review
 -------------

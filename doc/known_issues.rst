@@ -31,8 +31,11 @@ Features not built yet
        ``make formal`` outside CI. The mutant run is in CI for the units
        built so far.
    * - ``make pnr``
-     - Not run. The design is over the 40,000-cell limit, so the layout will
-       be run at reduced size or unit by unit.
+     - Not run. The full design maps to about 575,000 cells, far over the
+       40,000-cell limit, so the layout will be run at reduced size or unit
+       by unit from one configuration and SDC.
+   * - Gate-level run of the synthesized netlist from X
+     - Not run yet. It belongs to the release checks with ``make pnr``.
 
 Weaknesses found by review or reasoning
 ---------------------------------------
@@ -69,3 +72,19 @@ Weaknesses found by review or reasoning
    * - The model does not predict ring or queue overruns
      - Overdriving and credit-withholding channels are checked as an
        in-order subsequence of their framed symbols, not record by record.
+   * - Timing is known before placement only
+     - ``make synth`` meets 491.52 MHz with +216 ps, but without wire delay
+       and with assumed RAM timing. The tightest path runs from the ingress
+       through ``commit_ready`` and ``commit_valid`` back into every token
+       bucket. Registering ``commit_valid`` inside the ingress is the planned
+       fix if placement breaks it. Two runs of the same RTL differed by up to
+       150 ps.
+   * - Pilot-table halves below the macro threshold
+     - Two 768 x 4 table RAMs become about 6,000 flops. Merging them with
+       their 768 x 8 halves would let them map to macros.
+   * - Units built ahead of their wiring
+     - ``mcf_divider`` and ``mcf_inverse_table`` are linted and unit-tested
+       but not instantiated in ``mcf_top`` yet. The one-neighbor ratio of the
+       Hanning window at Q = 2 has no closed-form inverse, so the fine
+       estimator will use either its table or the two-neighbor closed form
+       that ``doc/acquisition.rst`` derives. That choice is still open.

@@ -6,34 +6,34 @@ module mcf_fft (
     input wire rst_n,
 
     // Derotated input
-    input wire                          rotated_valid,
-    input wire                          rotated_first,
-    input wire                          rotated_last,
-    input wire [`MCF_WORD_INDEX_W-1:0]  rotated_index,
-    input wire [      `MCF_FEED_W-1:0]  rotated_data,
-    input wire [       `MCF_JOB_W-1:0]  rotated_job,
+    input wire                         rotated_valid,
+    input wire                         rotated_first,
+    input wire                         rotated_last,
+    input wire [`MCF_WORD_INDEX_W-1:0] rotated_index,
+    input wire [      `MCF_FEED_W-1:0] rotated_data,
+    input wire [       `MCF_JOB_W-1:0] rotated_job,
 
     // Bin pairs of every job, in pipeline order
-    output wire                         result_valid,
-    output wire                         result_first,
-    output wire                         result_last,
-    output wire [`MCF_BIN_INDEX_W-1:0]  result_index,
-    output wire [     `MCF_PAIR_W-1:0]  result_data,
-    output wire [      `MCF_JOB_W-1:0]  result_job,
+    output wire                        result_valid,
+    output wire                        result_first,
+    output wire                        result_last,
+    output wire [`MCF_BIN_INDEX_W-1:0] result_index,
+    output wire [     `MCF_PAIR_W-1:0] result_data,
+    output wire [      `MCF_JOB_W-1:0] result_job,
 
     // Reorder space returned, one word a pulse
     output wire reorder_release_valid,
 
     // Records in natural order
-    output wire                         frame_valid,
-    input  wire                         frame_ready,
-    output wire                         frame_first,
-    output wire                         frame_last,
-    output wire [`MCF_BIN_INDEX_W-1:0]  frame_index,
-    output wire [     `MCF_PAIR_W-1:0]  frame_data,
-    output wire [   2*`MCF_PAIR_W-1:0]  frame_wrap,
-    output wire [                5:0]  frame_peak_msb,
-    output wire [      `MCF_JOB_W-1:0]  frame_job
+    output wire                        frame_valid,
+    input  wire                        frame_ready,
+    output wire                        frame_first,
+    output wire                        frame_last,
+    output wire [`MCF_BIN_INDEX_W-1:0] frame_index,
+    output wire [     `MCF_PAIR_W-1:0] frame_data,
+    output wire [   2*`MCF_PAIR_W-1:0] frame_wrap,
+    output wire [                 5:0] frame_peak_msb,
+    output wire [      `MCF_JOB_W-1:0] frame_job
 );
 
   mcf_fft_pipeline u_pipeline (

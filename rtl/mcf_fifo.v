@@ -1,7 +1,7 @@
 // Synchronous FIFO in flops with first-word fall-through output
 module mcf_fifo #(
-    parameter WIDTH = 8,
-    parameter DEPTH = 4,
+    parameter WIDTH   = 8,
+    parameter DEPTH   = 4,
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input wire clk,
@@ -62,7 +62,9 @@ module mcf_fifo #(
       if (pop_fire) begin
         read_pointer_reg <= advance(read_pointer_reg);
       end
-      case ({push_fire, pop_fire})
+      case ({
+        push_fire, pop_fire
+      })
         2'b10:   count_reg <= count_reg + 1'b1;
         2'b01:   count_reg <= count_reg - 1'b1;
         default: count_reg <= count_reg;

@@ -9,25 +9,25 @@ module mcf_top #(
     input wire rst_n,
 
     // Sample input
-    input  wire                        s_axis_tvalid,
-    output wire                        s_axis_tready,
-    input  wire [ `MCF_IN_WORD_W-1:0]  s_axis_tdata,
-    input  wire [ `MCF_CHANNEL_W-1:0]  s_axis_tdest,
-    input  wire [ `MCF_IN_USER_W-1:0]  s_axis_tuser,
+    input  wire                      s_axis_tvalid,
+    output wire                      s_axis_tready,
+    input  wire [`MCF_IN_WORD_W-1:0] s_axis_tdata,
+    input  wire [`MCF_CHANNEL_W-1:0] s_axis_tdest,
+    input  wire [`MCF_IN_USER_W-1:0] s_axis_tuser,
 
     // Credit return
-    input  wire                        s_axis_credit_tvalid,
-    output wire                        s_axis_credit_tready,
-    input  wire [   `MCF_CREDIT_W-1:0] s_axis_credit_tdata,
-    input  wire [  `MCF_CHANNEL_W-1:0] s_axis_credit_tdest,
+    input  wire                      s_axis_credit_tvalid,
+    output wire                      s_axis_credit_tready,
+    input  wire [ `MCF_CREDIT_W-1:0] s_axis_credit_tdata,
+    input  wire [`MCF_CHANNEL_W-1:0] s_axis_credit_tdest,
 
     // Bin output
-    output wire                        m_axis_tvalid,
-    input  wire                        m_axis_tready,
-    output wire [`MCF_OUT_DATA_W-1:0]  m_axis_tdata,
-    output wire [ `MCF_CHANNEL_W-1:0]  m_axis_tdest,
-    output wire [`MCF_OUT_USER_W-1:0]  m_axis_tuser,
-    output wire                        m_axis_tlast,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
+    output wire [`MCF_OUT_DATA_W-1:0] m_axis_tdata,
+    output wire [ `MCF_CHANNEL_W-1:0] m_axis_tdest,
+    output wire [`MCF_OUT_USER_W-1:0] m_axis_tuser,
+    output wire                       m_axis_tlast,
 
     // Host access
     input  wire        s_axil_awvalid,
@@ -58,185 +58,185 @@ module mcf_top #(
   localparam MEMORY_ADDRESS_W = (INPUT_WORDS <= 2) ? 1 : $clog2(INPUT_WORDS);
 
   // Time base
-  wire [`MCF_TIME_W-1:0] time_now;
+  wire [                  `MCF_TIME_W-1:0] time_now;
 
   // Commit and apply
-  wire                               commit_valid;
-  wire [                     CW-1:0] commit_channel;
-  wire [             `MCF_CFG_W-1:0] commit_config;
-  wire [         `MCF_GRANULE_W-1:0] commit_granules;
-  wire                               commit_new_ring;
-  wire                               commit_immediate;
-  wire                               commit_ready;
-  wire [   `MCF_GRANULE_COUNT_W-1:0] free_granules;
-  wire [           NUM_CHANNELS-1:0] slot_draining;
-  wire                               apply_valid;
-  wire [                     CW-1:0] apply_channel;
-  wire [           NUM_CHANNELS-1:0] channel_enable;
-  wire [           NUM_CHANNELS-1:0] channel_mode;
-  wire [NUM_CHANNELS*`MCF_STATE_W-1:0] channel_state;
-  wire [           NUM_CHANNELS-1:0] channel_acquiring;
+  wire                                     commit_valid;
+  wire [                           CW-1:0] commit_channel;
+  wire [                   `MCF_CFG_W-1:0] commit_config;
+  wire [               `MCF_GRANULE_W-1:0] commit_granules;
+  wire                                     commit_new_ring;
+  wire                                     commit_immediate;
+  wire                                     commit_ready;
+  wire [         `MCF_GRANULE_COUNT_W-1:0] free_granules;
+  wire [                 NUM_CHANNELS-1:0] slot_draining;
+  wire                                     apply_valid;
+  wire [                           CW-1:0] apply_channel;
+  wire [                 NUM_CHANNELS-1:0] channel_enable;
+  wire [                 NUM_CHANNELS-1:0] channel_mode;
+  wire [    NUM_CHANNELS*`MCF_STATE_W-1:0] channel_state;
+  wire [                 NUM_CHANNELS-1:0] channel_acquiring;
 
   // Input memory
   // A reduced input memory leaves the upper address bits unused
-  wire                               memory_write_valid;
+  wire                                     memory_write_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           INPUT_ADDR_W-1:0] memory_write_address;
+  wire [                 INPUT_ADDR_W-1:0] memory_write_address;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         `MCF_IN_WORD_W-1:0] memory_write_data;
-  wire                               memory_read_valid;
+  wire [               `MCF_IN_WORD_W-1:0] memory_write_data;
+  wire                                     memory_read_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           INPUT_ADDR_W-1:0] memory_read_address;
+  wire [                 INPUT_ADDR_W-1:0] memory_read_address;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         `MCF_IN_WORD_W-1:0] memory_read_data;
+  wire [               `MCF_IN_WORD_W-1:0] memory_read_data;
 
   // Granule chain copy and ring release
-  wire                               chain_write_valid;
-  wire [         `MCF_GRANULE_W-1:0] chain_write_granule;
-  wire [         `MCF_GRANULE_W-1:0] chain_write_next;
-  wire                               release_valid;
-  wire [                     CW-1:0] release_channel;
-  wire                               release_slot;
-  wire [                        3:0] release_granules;
+  wire                                     chain_write_valid;
+  wire [               `MCF_GRANULE_W-1:0] chain_write_granule;
+  wire [               `MCF_GRANULE_W-1:0] chain_write_next;
+  wire                                     release_valid;
+  wire [                           CW-1:0] release_channel;
+  wire                                     release_slot;
+  wire [                              3:0] release_granules;
 
   // Symbol descriptors
-  wire                               symbol_valid;
-  wire [            `MCF_DESC_W-1:0] symbol_descriptor;
-  wire [           NUM_CHANNELS-1:0] queue_full;
+  wire                                     symbol_valid;
+  wire [                  `MCF_DESC_W-1:0] symbol_descriptor;
+  wire [                 NUM_CHANNELS-1:0] queue_full;
 
   // Credits
-  wire                               credit_load_valid;
-  wire [                     CW-1:0] credit_load_channel;
-  wire [          `MCF_CREDIT_W-1:0] credit_load_value;
-  wire [NUM_CHANNELS*`MCF_CREDIT_W-1:0] credit_count;
-  wire [                       15:0] reserve_timeout;
+  wire                                     credit_load_valid;
+  wire [                           CW-1:0] credit_load_channel;
+  wire [                `MCF_CREDIT_W-1:0] credit_load_value;
+  wire [   NUM_CHANNELS*`MCF_CREDIT_W-1:0] credit_count;
+  wire [                             15:0] reserve_timeout;
 
   // Feed, derotated and result streams
-  wire                               feed_valid;
-  wire                               feed_first;
-  wire                               feed_last;
-  wire [      `MCF_WORD_INDEX_W-1:0] feed_index;
-  wire [            `MCF_FEED_W-1:0] feed_data;
-  wire [             `MCF_JOB_W-1:0] feed_job;
-  wire                               rotated_valid;
-  wire                               rotated_first;
-  wire                               rotated_last;
-  wire [      `MCF_WORD_INDEX_W-1:0] rotated_index;
-  wire [            `MCF_FEED_W-1:0] rotated_data;
-  wire [             `MCF_JOB_W-1:0] rotated_job;
-  wire                               result_valid;
+  wire                                     feed_valid;
+  wire                                     feed_first;
+  wire                                     feed_last;
+  wire [            `MCF_WORD_INDEX_W-1:0] feed_index;
+  wire [                  `MCF_FEED_W-1:0] feed_data;
+  wire [                   `MCF_JOB_W-1:0] feed_job;
+  wire                                     rotated_valid;
+  wire                                     rotated_first;
+  wire                                     rotated_last;
+  wire [            `MCF_WORD_INDEX_W-1:0] rotated_index;
+  wire [                  `MCF_FEED_W-1:0] rotated_data;
+  wire [                   `MCF_JOB_W-1:0] rotated_job;
+  wire                                     result_valid;
   // Job boundaries travel with result_last and result_job, so no unit needs result_first
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                               result_first;
+  wire                                     result_first;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                               result_last;
-  wire [       `MCF_BIN_INDEX_W-1:0] result_index;
-  wire [            `MCF_PAIR_W-1:0] result_data;
-  wire [             `MCF_JOB_W-1:0] result_job;
-  wire                               reorder_release_valid;
+  wire                                     result_last;
+  wire [             `MCF_BIN_INDEX_W-1:0] result_index;
+  wire [                  `MCF_PAIR_W-1:0] result_data;
+  wire [                   `MCF_JOB_W-1:0] result_job;
+  wire                                     reorder_release_valid;
 
   // Frames to the combiner
-  wire                               frame_valid;
-  wire                               frame_ready;
-  wire                               frame_first;
-  wire                               frame_last;
-  wire [       `MCF_BIN_INDEX_W-1:0] frame_index;
-  wire [            `MCF_PAIR_W-1:0] frame_data;
-  wire [          2*`MCF_PAIR_W-1:0] frame_wrap;
-  wire [                        5:0] frame_peak_msb;
-  wire [             `MCF_JOB_W-1:0] frame_job;
+  wire                                     frame_valid;
+  wire                                     frame_ready;
+  wire                                     frame_first;
+  wire                                     frame_last;
+  wire [             `MCF_BIN_INDEX_W-1:0] frame_index;
+  wire [                  `MCF_PAIR_W-1:0] frame_data;
+  wire [                2*`MCF_PAIR_W-1:0] frame_wrap;
+  wire [                              5:0] frame_peak_msb;
+  wire [                   `MCF_JOB_W-1:0] frame_job;
 
   // Retention buffers
-  wire                               retention_read_valid;
-  wire [    `MCF_RETENTION_ID_W-1:0] retention_read_buffer;
-  wire [  `MCF_RETENTION_ADDR_W-1:0] retention_read_address;
-  wire [            `MCF_PAIR_W-1:0] retention_read_data;
-  wire                               search_read_valid;
-  wire [    `MCF_RETENTION_ID_W-1:0] search_read_buffer;
-  wire [  `MCF_RETENTION_ADDR_W-1:0] search_read_address;
+  wire                                     retention_read_valid;
+  wire [          `MCF_RETENTION_ID_W-1:0] retention_read_buffer;
+  wire [        `MCF_RETENTION_ADDR_W-1:0] retention_read_address;
+  wire [                  `MCF_PAIR_W-1:0] retention_read_data;
+  wire                                     search_read_valid;
+  wire [          `MCF_RETENTION_ID_W-1:0] search_read_buffer;
+  wire [        `MCF_RETENTION_ADDR_W-1:0] search_read_address;
   // The coarse search and the fine estimator read these once they are built
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            `MCF_PAIR_W-1:0] search_read_data;
+  wire [                  `MCF_PAIR_W-1:0] search_read_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          NUM_RETENTION-1:0] retention_owned;
-  wire [       NUM_RETENTION*CW-1:0] retention_owner;
+  wire [                NUM_RETENTION-1:0] retention_owned;
+  wire [             NUM_RETENTION*CW-1:0] retention_owner;
 
   // Acquisition handshakes
-  wire                               analysis_done_valid;
-  wire [    `MCF_RETENTION_ID_W-1:0] analysis_done_buffer;
+  wire                                     analysis_done_valid;
+  wire [          `MCF_RETENTION_ID_W-1:0] analysis_done_buffer;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                               analysis_done_pass;
-  wire [                     CW-1:0] analysis_done_channel;
+  wire                                     analysis_done_pass;
+  wire [                           CW-1:0] analysis_done_channel;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                               odd_request_valid;
-  wire [    `MCF_RETENTION_ID_W-1:0] odd_request_buffer;
-  wire                               buffer_release_valid;
-  wire [    `MCF_RETENTION_ID_W-1:0] buffer_release_buffer;
-  wire [          NUM_RETENTION-1:0] estimator_busy;
+  wire                                     odd_request_valid;
+  wire [          `MCF_RETENTION_ID_W-1:0] odd_request_buffer;
+  wire                                     buffer_release_valid;
+  wire [          `MCF_RETENTION_ID_W-1:0] buffer_release_buffer;
+  wire [                NUM_RETENTION-1:0] estimator_busy;
 
   // NCO writes
-  wire                               frequency_write_valid;
-  wire [                     CW-1:0] frequency_write_channel;
-  wire [       `MCF_FREQUENCY_W-1:0] frequency_write_value;
-  wire                               estimate_write_valid;
-  wire [                     CW-1:0] estimate_write_channel;
-  wire [       `MCF_FREQUENCY_W-1:0] estimate_write_value;
-  wire                               epoch_raise_valid;
-  wire [                     CW-1:0] epoch_raise_channel;
+  wire                                     frequency_write_valid;
+  wire [                           CW-1:0] frequency_write_channel;
+  wire [             `MCF_FREQUENCY_W-1:0] frequency_write_value;
+  wire                                     estimate_write_valid;
+  wire [                           CW-1:0] estimate_write_channel;
+  wire [             `MCF_FREQUENCY_W-1:0] estimate_write_value;
+  wire                                     epoch_raise_valid;
+  wire [                           CW-1:0] epoch_raise_channel;
   wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] channel_frequency;
 
   // Pilot tables and settings for acquisition and tracking
-  wire                               table_read_valid;
-  wire [                     CW-1:0] table_read_channel;
-  wire [     `MCF_TABLE_INDEX_W-1:0] table_read_index;
+  wire                                     table_read_valid;
+  wire [                           CW-1:0] table_read_channel;
+  wire [           `MCF_TABLE_INDEX_W-1:0] table_read_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        `MCF_POSITION_W-1:0] table_read_data;
-  wire [NUM_CHANNELS*`MCF_ACQ_CFG_W-1:0] acquisition_config;
-  wire [NUM_CHANNELS*`MCF_TRK_CFG_W-1:0] tracking_config;
+  wire [              `MCF_POSITION_W-1:0] table_read_data;
+  wire [  NUM_CHANNELS*`MCF_ACQ_CFG_W-1:0] acquisition_config;
+  wire [  NUM_CHANNELS*`MCF_TRK_CFG_W-1:0] tracking_config;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                               result_write_valid;
-  wire [                     CW-1:0] result_write_channel;
-  wire [    `MCF_RESULT_INDEX_W-1:0] result_write_index;
-  wire [                       31:0] result_write_value;
+  wire                                     result_write_valid;
+  wire [                           CW-1:0] result_write_channel;
+  wire [          `MCF_RESULT_INDEX_W-1:0] result_write_index;
+  wire [                             31:0] result_write_value;
 
   // Events and performance
-  wire [     `MCF_INGRESS_EVENTS-1:0] ingress_event_valid;
-  wire [`MCF_INGRESS_EVENTS*CW-1:0] ingress_event_channel;
-  wire                               credit_overflow_valid;
-  wire [                     CW-1:0] credit_overflow_channel;
-  wire                               acq_skipped_valid;
-  wire [                     CW-1:0] acq_skipped_channel;
-  wire                               acq_aborted_valid;
-  wire [                     CW-1:0] acq_aborted_channel;
-  wire                               record_sent_valid;
-  wire [                     CW-1:0] record_sent_channel;
-  wire [         `MCF_COUNTERS-1:0] event_valid;
-  wire [      `MCF_COUNTERS*CW-1:0] event_channel;
-  wire                               perf_busy;
-  wire                               perf_ready;
+  wire [          `MCF_INGRESS_EVENTS-1:0] ingress_event_valid;
+  wire [       `MCF_INGRESS_EVENTS*CW-1:0] ingress_event_channel;
+  wire                                     credit_overflow_valid;
+  wire [                           CW-1:0] credit_overflow_channel;
+  wire                                     acq_skipped_valid;
+  wire [                           CW-1:0] acq_skipped_channel;
+  wire                                     acq_aborted_valid;
+  wire [                           CW-1:0] acq_aborted_channel;
+  wire                                     record_sent_valid;
+  wire [                           CW-1:0] record_sent_channel;
+  wire [                `MCF_COUNTERS-1:0] event_valid;
+  wire [             `MCF_COUNTERS*CW-1:0] event_channel;
+  wire                                     perf_busy;
+  wire                                     perf_ready;
 
   // Acquisition and tracking ports not driven by a unit of this build
-  assign search_read_valid       = 1'b0;
-  assign search_read_buffer      = {`MCF_RETENTION_ID_W{1'b0}};
-  assign search_read_address     = {`MCF_RETENTION_ADDR_W{1'b0}};
-  assign odd_request_valid       = 1'b0;
-  assign odd_request_buffer      = {`MCF_RETENTION_ID_W{1'b0}};
-  assign estimator_busy          = {NUM_RETENTION{1'b0}};
-  assign estimate_write_valid    = 1'b0;
-  assign estimate_write_channel  = {CW{1'b0}};
-  assign estimate_write_value    = {`MCF_FREQUENCY_W{1'b0}};
-  assign table_read_valid        = 1'b0;
-  assign table_read_channel      = {CW{1'b0}};
-  assign table_read_index        = {`MCF_TABLE_INDEX_W{1'b0}};
-  assign result_write_valid      = 1'b0;
-  assign result_write_channel    = {CW{1'b0}};
-  assign result_write_index      = {`MCF_RESULT_INDEX_W{1'b0}};
-  assign result_write_value      = 32'd0;
-  assign channel_acquiring       = channel_mode & channel_enable;
+  assign search_read_valid      = 1'b0;
+  assign search_read_buffer     = {`MCF_RETENTION_ID_W{1'b0}};
+  assign search_read_address    = {`MCF_RETENTION_ADDR_W{1'b0}};
+  assign odd_request_valid      = 1'b0;
+  assign odd_request_buffer     = {`MCF_RETENTION_ID_W{1'b0}};
+  assign estimator_busy         = {NUM_RETENTION{1'b0}};
+  assign estimate_write_valid   = 1'b0;
+  assign estimate_write_channel = {CW{1'b0}};
+  assign estimate_write_value   = {`MCF_FREQUENCY_W{1'b0}};
+  assign table_read_valid       = 1'b0;
+  assign table_read_channel     = {CW{1'b0}};
+  assign table_read_index       = {`MCF_TABLE_INDEX_W{1'b0}};
+  assign result_write_valid     = 1'b0;
+  assign result_write_channel   = {CW{1'b0}};
+  assign result_write_index     = {`MCF_RESULT_INDEX_W{1'b0}};
+  assign result_write_value     = 32'd0;
+  assign channel_acquiring      = channel_mode & channel_enable;
 
   // Without a coarse search every completed analysis pass ends its attempt
-  assign buffer_release_valid    = analysis_done_valid;
-  assign buffer_release_buffer   = analysis_done_buffer;
+  assign buffer_release_valid   = analysis_done_valid;
+  assign buffer_release_buffer  = analysis_done_buffer;
 
   genvar state_index;
   generate
@@ -261,9 +261,9 @@ module mcf_top #(
     ingress_event_valid
   };
   assign event_channel = {
-    {(3*CW){1'b0}},
+    {(3 * CW) {1'b0}},
     acq_aborted_channel,
-    {(3*CW){1'b0}},
+    {(3 * CW) {1'b0}},
     acq_skipped_channel,
     credit_overflow_channel,
     record_sent_channel,
@@ -274,42 +274,42 @@ module mcf_top #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .INPUT_WORDS (INPUT_WORDS)
   ) u_ingress (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .s_axis_tvalid        (s_axis_tvalid),
-      .s_axis_tready        (s_axis_tready),
-      .s_axis_tdata         (s_axis_tdata),
-      .s_axis_tdest         (s_axis_tdest),
-      .s_axis_tuser         (s_axis_tuser),
-      .time_now             (time_now),
-      .commit_valid         (commit_valid),
-      .commit_channel       (commit_channel),
-      .commit_config        (commit_config),
-      .commit_granules      (commit_granules),
-      .commit_new_ring      (commit_new_ring),
-      .commit_immediate     (commit_immediate),
-      .commit_ready         (commit_ready),
-      .free_granules        (free_granules),
-      .slot_draining        (slot_draining),
-      .apply_valid          (apply_valid),
-      .apply_channel        (apply_channel),
-      .channel_enable       (channel_enable),
-      .channel_mode         (channel_mode),
-      .memory_write_valid   (memory_write_valid),
-      .memory_write_address (memory_write_address),
-      .memory_write_data    (memory_write_data),
-      .chain_write_valid    (chain_write_valid),
-      .chain_write_granule  (chain_write_granule),
-      .chain_write_next     (chain_write_next),
-      .symbol_valid         (symbol_valid),
-      .symbol_descriptor    (symbol_descriptor),
-      .queue_full           (queue_full),
-      .release_valid        (release_valid),
-      .release_channel      (release_channel),
-      .release_slot         (release_slot),
-      .release_granules     (release_granules),
-      .event_valid          (ingress_event_valid),
-      .event_channel        (ingress_event_channel)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axis_tvalid       (s_axis_tvalid),
+      .s_axis_tready       (s_axis_tready),
+      .s_axis_tdata        (s_axis_tdata),
+      .s_axis_tdest        (s_axis_tdest),
+      .s_axis_tuser        (s_axis_tuser),
+      .time_now            (time_now),
+      .commit_valid        (commit_valid),
+      .commit_channel      (commit_channel),
+      .commit_config       (commit_config),
+      .commit_granules     (commit_granules),
+      .commit_new_ring     (commit_new_ring),
+      .commit_immediate    (commit_immediate),
+      .commit_ready        (commit_ready),
+      .free_granules       (free_granules),
+      .slot_draining       (slot_draining),
+      .apply_valid         (apply_valid),
+      .apply_channel       (apply_channel),
+      .channel_enable      (channel_enable),
+      .channel_mode        (channel_mode),
+      .memory_write_valid  (memory_write_valid),
+      .memory_write_address(memory_write_address),
+      .memory_write_data   (memory_write_data),
+      .chain_write_valid   (chain_write_valid),
+      .chain_write_granule (chain_write_granule),
+      .chain_write_next    (chain_write_next),
+      .symbol_valid        (symbol_valid),
+      .symbol_descriptor   (symbol_descriptor),
+      .queue_full          (queue_full),
+      .release_valid       (release_valid),
+      .release_channel     (release_channel),
+      .release_slot        (release_slot),
+      .release_granules    (release_granules),
+      .event_valid         (ingress_event_valid),
+      .event_channel       (ingress_event_channel)
   );
 
   mcf_ram_1r1w #(
