@@ -40,8 +40,9 @@ def run_one(row, work, timeout):
     copy = prepare(row, work)
     if copy is None:
         return "gone", f"line gone from {row['file']}, the row leaves the table"
+    build_tag = f"mutants/{row['id']}/sim"
     environment = dict(os.environ, MCF_RTL_DIR=str((copy / "rtl").resolve()),
-                       MCF_BUILD_TAG=f"mutants/{row['id']}/sim")
+                       MCF_BUILD_TAG=build_tag)
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
     try:
         result = subprocess.run(command, env=environment, capture_output=True, text=True,
@@ -54,7 +55,8 @@ def run_one(row, work, timeout):
         if prove_equivalent(row, work, timeout):
             return "equivalent", "test passed, eqy proved the mutant equivalent"
         return "survived", "test passed"
-    build = Path("build") / "mutants" / row["id"] / "sim"
+    # The shared runner builds into build/<tag>/<testbench>
+    build = Path("build") / build_tag
     executables = [path for path in build.glob("*/*") if path.is_file() and os.access(path, os.X_OK)
                    and path.suffix == "" and path.read_bytes()[:4] == b"\x7fELF"]
     if not executables:

@@ -1,11 +1,12 @@
-"""Fail unless the elaboration log shows a clean check and a cell count."""
+"""Fail unless every check pass in the elaboration log reported 0 problems."""
 import re
 import sys
 
 log = open(sys.argv[1], encoding="utf-8").read()
 problems = []
-if not re.search(r"Found and reported 0 problems", log):
-    problems.append("check did not report 0 problems")
+reported = re.findall(r"Found and reported (\d+) problems", log)
+if not reported or any(count != "0" for count in reported):
+    problems.append("a check pass is missing or reported problems")
 if re.search(r"^(ERROR|Warning: .*(latch|loop|driver|undriven))", log, re.M | re.I):
     problems.append("error or latch/loop/driver warning in the log")
 for problem in problems:
