@@ -323,10 +323,18 @@ transfer that would overflow it counts CREDIT_OVERFLOW. Transfers for a
 channel at or above ``NUM_CHANNELS`` are accepted and ignored.
 
 A reset voids every credit and every record that had not fully left. The
-host then writes the equalizer's free slot count of each channel into its
-CREDIT register before the channel is enabled (second-review case 4). A
-CREDIT write and a credit transfer for the same channel in the same cycle
-give the written count plus the transfer.
+count keeps counting every transfer after the reset, also for a disabled
+channel. To bring a channel's count back in line with the equalizer, the
+host writes CREDIT_ADD, which adds a signed amount to the count in one step
+(second-review case 4). The amount is the equalizer's free slot count minus
+the credits it has returned since the reset, which the equalizer reports as
+one pair. Transfers that arrive between the host's read of that pair and its
+CREDIT_ADD write are counted by the block and are not in the amount, so none
+is lost or counted twice. A CREDIT_ADD write, a credit transfer and the start
+of a record of the same channel in one cycle all take effect, and the count
+is limited to 0 to 255. A CREDIT write loads the count and is meant for a
+quiet equalizer. A CREDIT write and a transfer in the same cycle give the
+written count plus the transfer.
 
 Configuration
 -------------
@@ -441,15 +449,17 @@ jobs, lower channels first, then lower buffers. An analysis job's deadline is
 the cycle it became ready plus 65,536.
 
 A channel whose equalizer withheld credits must not push its backlog ahead
-of other channels when the credits come back (second-review case 1). So a
-record's effective deadline is the later of its own deadline and the
-channel's floor, if the floor is valid. The floor becomes valid and is set
-to the current cycle plus E (of the waiting record) when the channel's credit
-count leaves zero while its oldest record waits. After every record of the
-channel is started, the floor is raised to that record's effective deadline
-plus its T if that is later. A floor that lies 2^22 cycles or more in the
-past becomes invalid. Deadlines of records that wait longer than 2^23 cycles
-compare wrongly, which can only delay that channel.
+of other channels when the credits come back (second-review case 1). The
+backlog is the set of the channel's records that were accepted while its
+credit count was zero and are still waiting when it leaves zero. At that
+moment the channel's floor is set to the current cycle plus E of its oldest
+waiting record. A backlog record's effective deadline is the later of its
+own deadline and the floor, and when it is started the floor is raised to
+that effective deadline plus the record's T. Every other record keeps its
+own deadline, so a conforming channel whose start marks come a few samples
+early is never pushed back. The floor is used only for the backlog, which
+ends with its last record started. Deadlines of records that wait longer
+than 2^23 cycles compare wrongly, which can only delay that channel.
 
 Hold bound and schedulability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -529,13 +539,21 @@ usual.
 
 A skipped channel is queued by age. A buffer that is freed while the queue
 is not empty is reserved for the oldest queued channel, which takes it at its
-next acquisition pilot (second-review case 2). The reservation ends when the
-channel takes the buffer, leaves acquisition, is disabled, or after
-RESERVE_TIMEOUT x 1,024 cycles, and the buffer then goes to the next queued
-channel or back to the free buffers. A channel leaves the queue when a
-buffer is reserved for it. While the queue is not empty, a free buffer goes
-only to the oldest queued channel. RESERVE_TIMEOUT = 0 ends every
-reservation at once.
+next acquisition pilot (second-review case 2). The reservation ends, and the
+buffer goes to the next queued channel or back to the free buffers, when the
+holder:
+
+* takes the buffer;
+* leaves acquisition, is disabled, or has a commit applied;
+* has an acquisition pilot as its oldest waiting record and no credit;
+* lets RESERVE_TIMEOUT of its own symbol periods pass without taking the
+  buffer. The period is the measured T of the holder's latest accepted
+  symbol, and the count starts when the buffer is reserved.
+
+A channel whose reservation ended this way joins the queue again at its
+next skipped pilot. A channel leaves the queue when a buffer is reserved for
+it. While the queue is not empty, a free buffer goes only to the oldest
+queued channel. RESERVE_TIMEOUT = 0 ends every reservation at once.
 
 With the copy complete, the buffer's analysis job (Q = 1) is ready: the
 plain N-point DFT of the stored samples, written into the buffer's upper
@@ -571,32 +589,213 @@ finished reading it.
 Acquisition and tracking
 ------------------------
 
-This section fixes the registers and rules that the acquisition and
-tracking units use. The coarse search, the fine estimator and the loop are
-not built yet (see the known issues). Until they are, a completed Q = 1
-pass ends the attempt and frees the buffer, and the channel stays in
-STATE = acquiring.
+A channel in automatic mode measures its own carrier offset. It acquires
+the offset from one acquisition pilot, writes it to its NCO, and then tracks
+it on the tracking pilots among its data symbols with a PI loop. The method
+follows the reference paper on OFDM frequency-offset estimation with Rife
+and Vincent class-I windows (Section III-A, Initial Frequency Acquisition,
+and Section III-C, Algorithm Implementation), and ``doc/acquisition.rst``
+derives every formula used here.
 
-A channel in automatic mode starts in the acquiring state. After a
-successful acquisition its NCO receives the estimated offset as a pending
-frequency, its epoch is raised and it enters tracking. It is locked after
-LOCK_COUNT consecutive tracking errors below SMALL, and loses lock after
-LOSS_COUNT errors above LARGE, a pilot magnitude under FLOOR, or a
-neighbor bin above its pilot bin. Loss of lock counts LOCK_LOSS, sets
-EVENT.LOCK_LOST and returns the channel to acquiring.
+Channel states
+~~~~~~~~~~~~~~
 
-Every job carries the channel's epoch and configuration generation. A
-tracking estimate from a job of an older epoch is dropped and counts
-STALE_EPOCH. One from a job of an older generation (queued before a commit
-was applied) is dropped and counts STALE_GENERATION (second-review case 3).
+STATUS.STATE gives the state of each channel.
 
-The coarse search correlates bin magnitudes with the active acquisition
-pilot positions over shifts of -Q D to Q D. A peak under the detection
-threshold counts ACQ_NO_PILOT. A neighbor above the split threshold times
-the peak requests the odd pass at Q = 1. At Q = 2 the split test is not
-applied and any peak above the detection threshold goes to the fine
-estimator, because the main lobe of a doubled-size DFT always spans two bins
-(second-review case 5).
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered when
+     - Left when
+   * - Host-tuned (0)
+     - the channel is disabled or MODE = 0 is applied
+     - MODE = 1 is applied to an enabled channel
+   * - Acquiring (1)
+     - MODE = 1 is applied while the channel is enabled and was not in
+       automatic mode before, or the channel is enabled with MODE = 1, or
+       lock is lost
+     - an acquisition is written back
+   * - Tracking (2)
+     - an acquisition is written back
+     - LOCK_COUNT consecutive small errors, or loss of lock
+   * - Locked (3)
+     - LOCK_COUNT consecutive small errors while tracking
+     - loss of lock
+
+A commit applied to an automatic channel that keeps MODE = 1 and stays
+enabled leaves its state as it is. If the channel is acquiring, the attempt
+in progress is aborted and the next acquisition pilot starts a new one. A
+tracking or locked channel keeps its loop.
+
+The channel's epoch is raised when MODE changes or the channel is enabled
+(at the apply), when an acquisition is written back, and when lock is lost.
+Every job carries the epoch and the configuration generation that were
+current when it was started.
+
+Acquisition
+~~~~~~~~~~~
+
+An acquisition attempt starts when an acquisition pilot of an acquiring
+channel is started and gets a retention buffer (see `Retention buffers and
+analysis jobs`_). It uses the settings in the pilot's job (size N = 256 x
+2^c, window order M, frequency f_p and epoch) and the channel's active
+ACQ_CONFIG, ACQ_THRESHOLD and acquisition pilot positions p_0 to p_(P-1). The
+completed Q = 1 passes go through the coarse search one at a time, in the
+order in which they completed, and the fine estimates are formed in that
+order too.
+
+The attempt works on the Q-grid spectrum X_Q. At Q = 1 that is the N-point
+DFT X of the derotated pilot, and at Q = 2 the 2N-point DFT of the
+zero-padded pilot, whose bin 2k is X(k) and whose bin 2k + 1 is bin k of the
+odd pass. Every bin index below is taken modulo QN. A magnitude is
+sqrt(I^2 + Q^2) of a bin scaled by its exponent tag, and the block computes
+it with an error below 2^-16 of the magnitude plus one LSB of the bin.
+Results that depend on a comparison within that error of its threshold are
+not specified.
+
+*Coarse search.* For each shift d from -QD - 1 to QD + 1 the correlation is
+
+.. code-block:: text
+
+   C(d) = sum over i < P of |X_Q(Q p_i + d)|
+
+The peak shift d* is the d in -QD to QD with the largest C(d), the lowest
+such d on a tie. The outcome is:
+
+1. No pilot, if P = 0, if C(d*) = 0, or if
+   256 x (2QD + 1) x C(d*) < DETECT x (sum of C(d) for d = -QD to QD).
+   DETECT is a peak-to-mean ratio, unsigned 8.8.
+2. At Q = 1, split if 65,536 x max(C(d* - 1), C(d* + 1)) > SPLIT x C(d*).
+   The odd pass is then requested on the same buffer, and when it has
+   completed the coarse search runs again at Q = 2.
+3. At Q = 2, split if both C(d* - 1) and C(d* + 1) exceed SPLIT x C(d*) /
+   65,536. The attempt fails and counts ACQ_SPLIT. A single tone never does
+   this, because it lies within half a Q-grid bin of d* and only its own side
+   neighbor can be large (second-review case 5).
+4. Otherwise the fine estimate follows at this Q.
+
+*Fine estimate.* For pilot i, with k_i = Q p_i + d*, the windowed bins are
+
+.. code-block:: text
+
+   Y_i(s) = sum for m = -M..M of c_m X_Q(k_i + s + Q m),   s = -1, 0, +1
+
+with the window coefficients c_m of `Output records`_. Their magnitudes are
+A_i = |Y_i(0)|, U_i = |Y_i(+1)| and L_i = |Y_i(-1)|, formed with a relative
+error below 2^-14. The weights are W_i = A_i^2, and W = sum of W_i. If W = 0
+the attempt fails as no pilot.
+
+For the Hanning window (M = 1) at Q = 2 each pilot gives
+
+.. code-block:: text
+
+   delta_i = 3 (U_i - L_i) / (U_i + L_i)      (0 if U_i + L_i = 0)
+
+and delta = sum of W_i delta_i / W.
+
+Every other order, and Hanning at Q = 1, uses the inverse table on each side.
+With K = (2M + 1) Q^2 / 2,
+
+.. code-block:: text
+
+   t_i+ = clamp(K (A_i - U_i) / (A_i + U_i), 0, 1)      delta_i+ =  T(t_i+)
+   t_i- = clamp(K (A_i - L_i) / (A_i + L_i), 0, 1)      delta_i- = -T(t_i-)
+   delta+ = sum of W_i delta_i+ / W                     delta- = sum of W_i delta_i- / W
+   delta  = delta+ if delta+ + delta- >= 0, else delta-
+
+A side with A_i + U_i = 0 (or A_i + L_i = 0) takes t = 1. T is the
+piecewise-linear inverse over 21 points,
+
+.. code-block:: text
+
+   j = min(floor(20 t), 19),  f = 20 t - j,  T(t) = T_j + f (T_(j+1) - T_j)
+
+where T_j is the offset delta in [-1/2, 1/2] at which the neighbor-to-peak
+ratio r(delta) of a tone gives K (1 - r) / (1 + r) = j / 20, rounded to
+17 fraction bits. With u = delta, r(delta) is
+
+.. code-block:: text
+
+   Q = 1, M >= 1:  r = (M + u) / (M + 1 - u)
+   Q = 1, M = 0:   r = |u| / (1 - u)          (on u in [0, 1/2], continued as the same line below)
+   Q = 2:          r = |cot(pi u / 2)| |u| prod(4 m^2 - u^2) / (|1 - u| prod((2m + 1 - u)(2m - 1 + u)))
+                   with the products over m = 1..M and the limit 2/pi prod(4 m^2) / prod(4 m^2 - 1) at u = 0
+
+At Q = 1 this gives T_j = 1/2 - j/20 for every order, which the table
+holds for all 21 points. The fraction delta
+is held with 17 fraction bits and limited to -4 to 4 Q-grid bins.
+
+*Write-back.* The offset is (d* + delta) / Q spacings, and the word added to
+the NCO frequency is
+
+.. code-block:: text
+
+   F = (d* x 2^17 + delta_f) x 2^(7 - c - (Q - 1))      (modulo 2^32)
+
+with delta_f = delta x 2^17. The channel's NCO receives f_p + F as a pending
+frequency, its epoch is raised, and it enters the tracking state with its
+loop set to f_p + F. RESULT 0 and RESULT 1 are written, ACQ_SUCCESS counts
+and EVENT.ACQ_DONE is set. The buffer is released after the estimator's
+last read of it.
+
+*Failure.* An attempt that fails (no pilot or a split at Q = 2) releases the
+buffer, counts ACQ_NO_PILOT or ACQ_SPLIT, and sets EVENT.ACQ_FAILED. The
+channel stays acquiring and tries again at its next acquisition pilot that
+gets a buffer.
+
+*Abort.* An attempt is aborted when a commit is applied to its channel, the
+channel is disabled, or a reset comes. A pending analysis job is cancelled
+and ACQ_ABORTED counts. Nothing of an aborted attempt is written back, also
+when the abort comes in the cycle of the write-back. The buffer stays owned
+until its analysis job in flight has written its last word and the coarse
+search and the estimator have stopped reading it.
+
+Tracking
+~~~~~~~~
+
+Every record of a tracking symbol of an automatic-mode channel passes the
+tracking capture as it leaves on ``m_axis``. The capture keeps the windowed
+output bins at each active tracking pilot position p_i (i < P_t, with the
+positions in ascending order and distinct) and at p_i - 1 and p_i + 1,
+modulo N. From the record's bins (I and Q of 24 bits, before the block
+exponent) it forms A_i, U_i and L_i as above. The estimate is the one of
+`Acquisition`_ at Q = 1 with the record's window order, so it uses the
+inverse table for every order, and gives the residual offset e in spacings.
+A record with P_t = 0 gives no estimate.
+
+Estimates are taken in the order their records left. An estimate is dropped
+if its record's generation is not the channel's current one (STALE_GENERATION
+counts), else if its epoch is not the channel's current one (STALE_EPOCH
+counts), else without a count if the channel is neither tracking nor locked.
+
+The loop works in NCO frequency words. With f_j the frequency in the
+record's job and F the loop output,
+
+.. code-block:: text
+
+   E   = delta_f x 2^(7 - c)                  (e in frequency words)
+   eps = f_j + E - F                          (signed, modulo 2^32)
+   I   = I + floor(KI x eps / 65,536)
+   F   = I + floor(KP x eps / 65,536)
+
+Both I and F start at f_p + F of the write-back. After every estimate that
+keeps the lock state, F is written to the NCO as a pending frequency
+without raising the epoch, and RESULT 2 is written with eps in spacings.
+Because eps refers to each record's own frequency, records that were in
+flight while F changed do not count the error twice. In spacings, eps is
+eps x N / 2^32, so the error is small when |eps| < SMALL x 2^(8 - c) and
+large when |eps| > LARGE x 2^(8 - c).
+
+* A tracking channel becomes locked after LOCK_COUNT consecutive small
+  errors (LOCKED event). LOCK_COUNT = 0 acts as 1.
+* A tracking or locked channel loses lock when, in one estimate, a pilot's
+  neighbor is above its peak (U_i > A_i or L_i > A_i, an offset beyond half
+  a spacing), or every A_i is below 16 x FLOOR, or after LOSS_COUNT
+  consecutive large errors (LOSS_COUNT = 0 acts as 1). The loop is not
+  updated by that estimate. The channel returns to acquiring with its NCO
+  frequency unchanged, its epoch is raised, LOCK_LOSS counts and
+  EVENT.LOCK_LOST is set.
 
 Registers
 ---------
@@ -652,8 +851,8 @@ Global registers
    * - 0x001C
      - RESERVE_TIMEOUT
      - RW
-     - [15:0] buffer reservation timeout in units of 1,024 cycles, reset
-       0x1000
+     - [15:0] buffer reservation timeout in symbol periods of the holder,
+       reset 4
    * - 0x0020
      - PERF_READY
      - RO
@@ -696,8 +895,8 @@ shadow configuration (RW). Hardware uses them only after a commit.
      - [5:0] acquisition pilot count P, [12:8] range D in spacings
    * - 0x14
      - ACQ_THRESHOLD
-     - [15:0] detection threshold, [31:16] split threshold (unsigned 0.16
-       of the peak)
+     - [15:0] DETECT, peak-to-mean ratio of the correlation, unsigned 8.8,
+       [31:16] SPLIT, neighbor-to-peak ratio, unsigned 0.16
    * - 0x18
      - TRACK_CONFIG
      - [4:0] tracking pilot count, [11:8] LOCK_COUNT, [15:12] LOSS_COUNT
@@ -763,6 +962,10 @@ shadow configuration (RW). Hardware uses them only after a commit.
      - RING
      - RO
      - [8:0] granules of the active ring
+   * - 0x50
+     - CREDIT_ADD
+     - WO
+     - [8:0] signed amount added to the credit count, limited to 0 to 255
    * - 0x60 + 4 i
      - RESULT i (i = 0 to 7)
      - RO
@@ -784,13 +987,14 @@ LOCK_LOSS.
    * - Result
      - Content
    * - 0
-     - Total acquired offset in cycles per sample times 2^32 (the value
-       added to the NCO frequency)
+     - F of the last write-back, the word added to the NCO frequency
    * - 1
-     - [7:0] integer offset d (signed), [15:8] Q, [31:16] fractional offset
-       in spacings, signed 0.15
+     - [7:0] d* of the last write-back (signed, Q-grid bins), [15:8] Q,
+       [31:16] delta in Q-grid bins, signed with 13 fraction bits
+       (delta_f >> 4, rounded toward minus infinity)
    * - 2
-     - Last tracking error in spacings, signed 0.31
+     - eps of the last tracking estimate in spacings, signed with 28
+       fraction bits, which is eps x 2^(4 + c) saturated to 32 bits
    * - 3 to 7
      - Reserved, read 0
 
@@ -878,6 +1082,17 @@ Concurrent access
      - Count = written value plus the transfer, saturating
    * - Host CREDIT write and the start of a record of that channel, same cycle
      - Count = written value (the start takes no credit from it)
+   * - CREDIT_ADD write, a credit transfer and the start of a record, same
+       channel, same cycle
+     - Count = old count + amount + transfer - 1, limited to 0 to 255
+   * - Acquisition write-back and an abort of the same attempt, same cycle
+     - The abort wins and nothing is written back
+   * - Acquisition or loop write of the NCO and a host NCO_FREQUENCY write,
+       same channel, same cycle
+     - The hardware value becomes pending
+   * - Tracking estimate and loss of lock or a commit of the same channel
+     - Estimates are checked against the generation, epoch and state
+       current when they leave the estimator
    * - Host EVENT clear and a hardware set of the same bit
      - The bit stays set
    * - COUNTER_CLEAR and a count of the same counter

@@ -182,4 +182,31 @@
 `define MCF_STATE_TRACK 2'd2
 `define MCF_STATE_LOCKED 2'd3
 
+// Fine estimator inputs and outputs
+`define MCF_EST_W 24
+`define MCF_EST_EXP_W 8
+`define MCF_EST_TAG_W 48
+`define MCF_DELTA_W 20
+`define MCF_PEAK_W 25
+
+// Tracking estimate tag
+`define MCF_TRK_TAG_CHANNEL 3:0
+`define MCF_TRK_TAG_SIZE 5:4
+`define MCF_TRK_TAG_GENERATION 7:6
+`define MCF_TRK_TAG_EPOCH 11:8
+`define MCF_TRK_TAG_FREQUENCY 43:12
+
+// Coarse search outcomes
+`define MCF_SEARCH_W 2
+`define MCF_SEARCH_FOUND 2'd0
+`define MCF_SEARCH_NO_PILOT 2'd1
+`define MCF_SEARCH_SPLIT 2'd2
+`define MCF_SEARCH_AMBIGUOUS 2'd3
+`define MCF_SHIFT_W 7
+
+// Pilot table indices and signed credit amounts
+`define MCF_ACQ_INDEX_W 5
+`define MCF_TRK_INDEX_W 4
+`define MCF_CREDIT_ADD_W 9
+
 `endif
