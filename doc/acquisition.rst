@@ -129,9 +129,10 @@ the same t and reads as ``|delta| / (1 + 2 |delta|)``. Side selection removes th
 estimate. Noise can push t outside [0, 1] (a neighbor above its peak, for
 example), and t is then clamped to [0, 1] before the look-up.
 
-At Q = 2 the inverse has no elementary closed form for any order, the
-Hanning window included, because of the cotangent above. It comes from the
-table. Each table holds delta(t_j) for t_j = j / 20, j = 0..20, found by
+At Q = 2 the one-neighbor ratio has no elementary inverse for any order,
+the Hanning window included, because of the cotangent above. Its inverse
+comes from the table, except for Hanning, where the block uses the
+two-neighbor closed form at the end of this section. Each table holds delta(t_j) for t_j = j / 20, j = 0..20, found by
 bisection on the large-N ratio, and the estimate is
 
 .. code-block:: text
@@ -220,8 +221,10 @@ telescope to L / R = (2M + 1 - delta) / (2M + 1 + delta), so
 
 This is exact in the large-N limit and within 2e-5 of direct DFTs at
 N = 256. It uses both neighbors at once, so it replaces side selection
-rather than feeding it. Where a closed form for Hanning at Q = 2 is wanted,
-this is the one we have. In the combining test at 30 dB (Hanning, Q = 2) it
+rather than feeding it, and each pilot costs one division instead of two.
+The block uses it for the Hanning window at Q = 2, and the table with side
+selection for every other order and for Hanning at Q = 1. Both paths feed
+the same pilot weights. In the combining test at 30 dB (Hanning, Q = 2) it
 gives 0.0138 bins RMS against 0.0135 for the table with side selection.
 
 Combining over pilots
