@@ -7,6 +7,9 @@ YOSYS     ?= yosys
 STA       ?= sta
 BUILD     ?= build
 JOBS      ?= 4
+# COVERAGE=1 instruments the test builds, which then go to build/$(TEST_TAG)
+COVERAGE  ?= 0
+TEST_TAG  ?= sim
 
 TOP      := mcf_top
 FILELIST := rtl/mcf_top.f
@@ -29,11 +32,13 @@ SYNTH_UNITS ?= mcf_fft mcf_registers mcf_ingress mcf_scheduler mcf_derotator mcf
 SYNTH_JOBS ?= 4
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-top mutants formal synth clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-top coverage \
+	coverage-report mutants formal synth clean
 
 all: ci
 
-ci: lint elab test mutants
+# The coverage target runs the test target once, instrumented, and checks the figures
+ci: lint elab coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -62,7 +67,16 @@ elab:
 
 # The top-level modules share one build, so each test file stays on one worker
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+	MCF_COVERAGE=$(COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+
+coverage:
+	rm -rf $(BUILD)/coverage
+	$(MAKE) test COVERAGE=1 TEST_TAG=coverage
+	$(MAKE) coverage-report
+
+coverage-report:
+	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage
 
 test-units:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/units

@@ -29,6 +29,12 @@ BUILD_ARGS = [
 ]
 PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
 
+# MCF_COVERAGE=1 instruments line, branch and cover-point coverage; every run
+# then leaves coverage.dat in its working folder for scripts/coverage_report.py
+COVERAGE = os.environ.get("MCF_COVERAGE", "0") == "1"
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+
 
 def filelist(*names):
     """RTL sources of the named file lists (rtl/NAME.f), in order, each once."""
