@@ -1,0 +1,13 @@
+"""Tracking capture and tracking loop unit testbench."""
+
+from pathlib import Path
+
+import cocotb_build
+
+HERE = Path(__file__).parent
+
+
+def test_tracking():
+    cocotb_build.run("tracking", "mcf_tracking_harness", cocotb_build.filelist("tracking"),
+                     ["test_capture", "test_loop"], HERE,
+                     extra_sources=[HERE / "mcf_tracking_harness.v"])

@@ -1,0 +1,164 @@
+"""Cycle driver and monitors shared by the capture and loop tests."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from tracking_model import CONFIG_W
+
+CHANNELS = 16
+
+
+class Harness:
+    """Holds every harness input in Python and drives them once per cycle.
+
+    step() waits for the clock edge, sets every input to idle and the levels
+    held here, runs the caller's drive function, and samples the outputs of
+    the new cycle in the read-only phase.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.enable = [0] * CHANNELS
+        self.mode = [0] * CHANNELS
+        self.config = [0] * CHANNELS
+        self.generation = [0] * CHANNELS
+        self.epoch = [0] * CHANNELS
+        self.before_drive = []
+        self.monitors = []
+        self.in_reset = True
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        self.write_levels()
+        self.dut.rst_n.value = 0
+        await self.reset()
+
+    def idle(self):
+        dut = self.dut
+        dut.table_write_valid.value = 0
+        dut.table_write_channel.value = 0
+        dut.table_write_index.value = 0
+        dut.table_write_data.value = 0
+        dut.record_valid.value = 0
+        dut.record_last.value = 0
+        dut.record_data.value = 0
+        dut.record_job.value = 0
+        dut.trk_ready.value = 0
+        dut.apply_valid.value = 0
+        dut.apply_channel.value = 0
+        dut.acquired_valid.value = 0
+        dut.acquired_channel.value = 0
+        dut.acquired_frequency.value = 0
+        dut.est_valid.value = 0
+        dut.est_source.value = 0
+        dut.est_tag.value = 0
+        dut.est_delta.value = 0
+        dut.est_empty.value = 0
+        dut.est_neighbor_above.value = 0
+        dut.est_peak_max.value = 0
+
+    def write_levels(self):
+        dut = self.dut
+        dut.channel_enable.value = sum(bit << c for c, bit in enumerate(self.enable))
+        dut.channel_mode.value = sum(bit << c for c, bit in enumerate(self.mode))
+        dut.tracking_config.value = sum(word << (CONFIG_W * c) for c, word in enumerate(self.config))
+        dut.channel_generation.value = sum(g << (2 * c) for c, g in enumerate(self.generation))
+        dut.channel_epoch.value = sum(e << (4 * c) for c, e in enumerate(self.epoch))
+
+    async def step(self, drive=None):
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        self.idle()
+        for hook in self.before_drive:
+            hook()
+        if drive is not None:
+            drive()
+        self.write_levels()
+        await ReadOnly()
+        for monitor in self.monitors:
+            monitor()
+
+    async def reset(self, cycles=3, drive=None):
+        """Holds reset for some cycles; the first cycle after it may drive traffic."""
+        self.in_reset = True
+
+        def hold():
+            self.dut.rst_n.value = 0
+
+        for _ in range(cycles):
+            await self.step(hold)
+        self.in_reset = False
+
+        def release():
+            self.dut.rst_n.value = 1
+            if drive is not None:
+                drive()
+
+        await self.step(release)
+
+    async def write_table(self, channel, positions):
+        for index, position in enumerate(positions):
+
+            def drive(index=index, position=position):
+                self.dut.table_write_valid.value = 1
+                self.dut.table_write_channel.value = channel
+                self.dut.table_write_index.value = index
+                self.dut.table_write_data.value = position
+
+            await self.step(drive)
+
+
+class LoopMonitor:
+    """Collects the loop's outputs and stands in for the derotator's epochs."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.clear()
+        self.pending_raises = []
+        harness.monitors.append(self.sample)
+        harness.before_drive.append(self.apply_raises)
+
+    def clear(self):
+        self.nco_writes = []
+        self.result_writes = []
+        self.stale_epoch = []
+        self.stale_generation = []
+        self.lock_loss = []
+
+    def sample(self):
+        dut = self.harness.dut
+        if self.harness.in_reset:
+            return
+        if int(dut.estimate_write_valid.value):
+            channel = int(dut.estimate_write_channel.value)
+            raise_flag = int(dut.estimate_write_raise.value)
+            self.nco_writes.append((channel, int(dut.estimate_write_value.value), raise_flag))
+            if raise_flag:
+                self.pending_raises.append(channel)
+        if int(dut.error_write_valid.value):
+            self.result_writes.append(
+                (int(dut.error_write_channel.value), int(dut.error_write_value.value))
+            )
+        if int(dut.stale_epoch_valid.value):
+            self.stale_epoch.append(int(dut.stale_epoch_channel.value))
+        if int(dut.stale_generation_valid.value):
+            self.stale_generation.append(int(dut.stale_generation_channel.value))
+        if int(dut.lock_loss_valid.value):
+            self.lock_loss.append(int(dut.lock_loss_channel.value))
+
+    def apply_raises(self):
+        """An NCO write with raise moves the epoch in the following cycle."""
+        for channel in self.pending_raises:
+            self.harness.epoch[channel] = (self.harness.epoch[channel] + 1) & 0xF
+        self.pending_raises = []
+
+    def states(self):
+        word = int(self.harness.dut.channel_state.value)
+        return [(word >> (2 * c)) & 3 for c in range(CHANNELS)]
+
+    def acquiring(self):
+        word = int(self.harness.dut.channel_acquiring.value)
+        return [(word >> c) & 1 for c in range(CHANNELS)]
