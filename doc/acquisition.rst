@@ -318,7 +318,13 @@ With eta = 0.6 that is ``|delta| > 0.375``. Leakage of the other pilots through
 the rectangular side lobes moves the ratio by less than 0.08 with the test's
 17-pilot pattern at N = 256. A split peak leads to the odd-half pass and a
 second search on the 2N grid over -2D to 2D, where the tone always lands
-within a quarter spacing of a bin. The split test is not applied at Q = 2.
+within a quarter spacing of a bin. The one-neighbor split test is not
+applied at Q = 2, because there the tone's own side neighbor can equal the
+peak (at delta = 1/2 both sit at sinc(1/4) = 0.900 of the tone). A single
+tone never lifts both neighbors, though: the far one stays at sinc(3/4),
+a third of the peak. So at Q = 2 the attempt fails as split only when both
+neighbors exceed the split threshold, which takes two tones or strong
+interference within a spacing of each other.
 
 Final offset
 ------------
