@@ -326,11 +326,16 @@ A reset voids every credit and every record that had not fully left. The
 count keeps counting every transfer after the reset, also for a disabled
 channel. To bring a channel's count back in line with the equalizer, the
 host writes CREDIT_ADD, which adds a signed amount to the count in one step
-(second-review case 4). The amount is the equalizer's free slot count minus
-the credits it has returned since the reset, which the equalizer reports as
-one pair. Transfers that arrive between the host's read of that pair and its
-CREDIT_ADD write are counted by the block and are not in the amount, so none
-is lost or counted twice. A CREDIT_ADD write, a credit transfer and the start
+(second-review case 4). The amount is
+
+   amount = free slots - credits returned since the reset + records received since the reset
+
+which the equalizer reports as one set of counts. The credits it returned
+since the reset are in the block's count, and every record it received took
+one of them, so the amount is exactly the credits the reset voided. It does
+not change when a credit is returned or a record arrives, so a transfer or
+a record between the host's read of the counts and its CREDIT_ADD write is
+neither lost nor counted twice. A CREDIT_ADD write, a credit transfer and the start
 of a record of the same channel in one cycle all take effect, and the count
 is limited to 0 to 255. A CREDIT write loads the count and is meant for a
 quiet equalizer. A CREDIT write and a transfer in the same cycle give the
@@ -630,8 +635,8 @@ tracking or locked channel keeps its loop.
 
 The channel's epoch is raised when MODE changes or the channel is enabled
 (at the apply), when an acquisition is written back, and when lock is lost.
-Every job carries the epoch and the configuration generation that were
-current when it was started.
+Every job carries the configuration generation of its start mark and the
+epoch that was current when the job was started.
 
 Acquisition
 ~~~~~~~~~~~
@@ -660,20 +665,27 @@ not specified.
 
    C(d) = sum over i < P of |X_Q(Q p_i + d)|
 
-The peak shift d* is the d in -QD to QD with the largest C(d), the lowest
-such d on a tie. The outcome is:
+At Q = 2 the range reaches one Q-grid bin further, so that a tone
+half a spacing beyond D at Q = 1 still finds its bin: d runs from -2D - 2 to
+2D + 2 there. The peak shift d* is the d with the largest C(d), the lowest
+such d on a tie, over -D to D at Q = 1 and over -2D - 1 to 2D + 1 at Q = 2.
+The rules below are taken in order, and the first that holds gives the
+outcome:
 
-1. No pilot, if P = 0, if C(d*) = 0, or if
-   256 x (2QD + 1) x C(d*) < DETECT x (sum of C(d) for d = -QD to QD).
-   DETECT is a peak-to-mean ratio, unsigned 8.8.
+1. No pilot, if P = 0 or C(d*) = 0.
 2. At Q = 1, split if 65,536 x max(C(d* - 1), C(d* + 1)) > SPLIT x C(d*).
    The odd pass is then requested on the same buffer, and when it has
    completed the coarse search runs again at Q = 2.
-3. At Q = 2, split if both C(d* - 1) and C(d* + 1) exceed SPLIT x C(d*) /
-   65,536. The attempt fails and counts ACQ_SPLIT. A single tone never does
-   this, because it lies within half a Q-grid bin of d* and only its own side
-   neighbor can be large (second-review case 5).
-4. Otherwise the fine estimate follows at this Q.
+3. No pilot, if 256 x n x C(d*) < DETECT x S, where S is the sum of C(d)
+   over the d* range and n the number of shifts in it (2D + 1 at Q = 1,
+   4D + 3 at Q = 2). So DETECT is a peak-to-mean ratio (unsigned
+   8.8), applied at the final Q, because at Q = 1 a tone half a spacing off
+   spreads over two shifts and its ratio is lower.
+4. At Q = 2, split if both C(d* - 1) and C(d* + 1) exceed 3/4 of C(d*).
+   The attempt fails and counts ACQ_SPLIT. A single tone stays under this,
+   because its far neighbor is at most sinc(1/2) = 0.64 of the peak
+   (second-review case 5), so it takes two tones within a spacing.
+5. Otherwise the fine estimate follows at this Q.
 
 *Fine estimate.* For pilot i, with k_i = Q p_i + d*, the windowed bins are
 
@@ -746,10 +758,16 @@ gets a buffer.
 
 *Abort.* An attempt is aborted when a commit is applied to its channel, the
 channel is disabled, or a reset comes. A pending analysis job is cancelled
-and ACQ_ABORTED counts. Nothing of an aborted attempt is written back, also
-when the abort comes in the cycle of the write-back. The buffer stays owned
-until its analysis job in flight has written its last word and the coarse
-search and the estimator have stopped reading it.
+and ACQ_ABORTED counts. An attempt aborted before its Q = 1 pass started
+runs no analysis job, and one aborted after a split requests no odd pass.
+Nothing of an aborted attempt is written back, also when the abort comes in
+the cycle of the write-back. An estimate already under way is completed
+and discarded. The buffer stays owned until its analysis job in flight has
+written its last word and the coarse search and the estimator have stopped
+reading it. A commit that applies at a start mark aborts the attempt a few
+cycles after the start-mark beat, so for a write-back within 8 cycles of
+that beat the order is free: either the attempt is aborted, or it is
+written back and the commit then applies to a tracking channel.
 
 Tracking
 ~~~~~~~~
@@ -762,7 +780,10 @@ modulo N. From the record's bins (I and Q of 24 bits, before the block
 exponent) it forms A_i, U_i and L_i as above. The estimate is the one of
 `Acquisition`_ at Q = 1 with the record's window order, so it uses the
 inverse table for every order, and gives the residual offset e in spacings.
-A record with P_t = 0 gives no estimate.
+A record with P_t = 0 gives no estimate. The capture takes a record when
+its channel is in automatic mode as the record's first beat leaves, with the
+channel's active P_t and positions at that time. A record whose positions
+changed since its start mark is then dropped by the generation check below.
 
 Estimates are taken in the order their records left. An estimate is dropped
 if its record's generation is not the channel's current one (STALE_GENERATION
@@ -793,9 +814,17 @@ large when |eps| > LARGE x 2^(8 - c).
   neighbor is above its peak (U_i > A_i or L_i > A_i, an offset beyond half
   a spacing), or every A_i is below 16 x FLOOR, or after LOSS_COUNT
   consecutive large errors (LOSS_COUNT = 0 acts as 1). The loop is not
-  updated by that estimate. The channel returns to acquiring with its NCO
-  frequency unchanged, its epoch is raised, LOCK_LOSS counts and
-  EVENT.LOCK_LOST is set.
+  updated by that estimate. The channel returns to acquiring, its NCO
+  receives the loop output F once more as a pending frequency, with the
+  epoch raised, LOCK_LOSS counts and EVENT.LOCK_LOST is set. A host
+  NCO_FREQUENCY value still pending then is replaced.
+* An estimate with W = 0 that does not lose lock is dropped without a
+  count.
+
+The loop converges for KI > 0 and 2 KP + KI < 2 (both unsigned 0.16), and
+oscillates or diverges outside that region. The block does not check the
+gains. For example KP = 1/8 and KI = 1/2 settle within a few estimates and
+follow a ramp of r spacings per estimate with a steady error of r / KI.
 
 Registers
 ---------
@@ -1107,8 +1136,11 @@ Concurrent access
        it
      - The write waits until the check or copy is done
    * - Pilot start mark at which a commit is applied
-     - The symbol uses the new configuration. If it is an acquisition pilot, it
-       can begin a new acquisition after the old one was aborted.
+     - The symbol uses the new configuration. If it is an acquisition pilot
+       and the aborted attempt's buffer is already free, it can begin a new
+       acquisition. If that buffer is still owned (its last job or read is
+       not done), the pilot is skipped (ACQ_SKIPPED) and the channel queues
+       for the next free buffer, because a channel never owns two buffers.
    * - NCO_FREQUENCY written twice before the next record job
      - The later value is taken
    * - Two channels' commits
