@@ -351,7 +351,8 @@ was, and its reason is in STATUS.REASON.
 
 An accepted commit takes effect (is applied):
 
-* at once, if the channel is disabled now or if the commit disables it;
+* at once, if the channel is disabled now or if the commit disables it. It
+  then acts on beats from the cycle of its acceptance on;
 * otherwise at the channel's next start mark of an acquisition pilot or a
   tracking symbol that arrives in a later cycle than the one in which the
   commit was accepted. That symbol is the first one processed with the new
