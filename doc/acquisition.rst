@@ -297,19 +297,18 @@ positions:
 
 .. math::
 
-   C(d) = \sum_{i=1}^{P} |X_Q((Q p_i + d) \;\mathrm{mod}\; QN)|, \qquad -QD \le d \le QD
+   C(d) = \sum_{i=1}^{P} |X_Q((Q p_i + d) \;\mathrm{mod}\; QN)|
 
-The peak shift d is where C is largest, and a peak under the detection
-threshold ends the attempt as no pilot. With pseudorandom spacing, C is
-large only at the true shift, because any other shift puts most pilot
-positions on null carriers.
+The peak shift d* is where C is largest, over -D to D at Q = 1 and -2D - 1
+to 2D + 1 at Q = 2, and C is also formed one shift beyond each end for the
+neighbor tests. With pseudorandom spacing, C is large only at the true
+shift, because any other shift puts most pilot positions on null carriers.
 
-At Q = 1 the search also forms C(d - 1) and C(d + 1), which at the range
-edge means one shift beyond the range. The peak is split when
+At Q = 1 the peak is split when
 
 .. code-block:: text
 
-   max(C(d - 1), C(d + 1)) > eta C(d)
+   max(C(d* - 1), C(d* + 1)) > eta C(d*)
 
 with eta the split threshold. Without noise and with pilots far apart, the
 neighbor on the tone's side holds ``|delta| / (1 - |delta|)`` of the peak (the
@@ -317,14 +316,25 @@ rectangular ratio above), so the test fires for ``|delta| > eta / (1 + eta)``.
 With eta = 0.6 that is ``|delta| > 0.375``. Leakage of the other pilots through
 the rectangular side lobes moves the ratio by less than 0.08 with the test's
 17-pilot pattern at N = 256. A split peak leads to the odd-half pass and a
-second search on the 2N grid over -2D to 2D, where the tone always lands
-within a quarter spacing of a bin. The one-neighbor split test is not
-applied at Q = 2, because there the tone's own side neighbor can equal the
-peak (at delta = 1/2 both sit at sinc(1/4) = 0.900 of the tone). A single
-tone never lifts both neighbors, though: the far one stays at sinc(3/4),
-a third of the peak. So at Q = 2 the attempt fails as split only when both
-neighbors exceed the split threshold, which takes two tones or strong
-interference within a spacing of each other.
+second search on the 2N grid, where the tone always lands within a quarter
+spacing of a bin. The Q = 2 range reaches one bin past 2D, so a tone up to
+half a spacing beyond D still finds its own bin instead of being clamped
+to the edge.
+
+The detection threshold is a peak-to-mean ratio and is applied after the
+split test, at the final Q. At Q = 1 a pilot half a spacing off spreads its
+energy over two shifts, and its ratio falls to about 3.5 at 30 dB for the
+17-pilot pattern, where the same pilot at Q = 2 gives at least 5.8. Noise
+alone stays under 1.6, so a threshold of 3 to 4 separates the two with
+margin once it is applied at Q = 2.
+
+The one-neighbor split test is not applied at Q = 2, because there the
+tone's own side neighbor can equal the peak (at delta = 1/2 both sit at
+sinc(1/4) = 0.900 of the tone). A single tone never lifts both neighbors
+above sinc(1/2) = 2/pi = 0.64, which it reaches when it sits exactly on a
+bin. So at Q = 2 the attempt fails as split only when both neighbors exceed
+3/4 of the peak, which takes two tones or strong interference within a
+spacing of each other.
 
 Final offset
 ------------
