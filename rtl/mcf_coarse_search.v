@@ -4,7 +4,7 @@
 // of a retention buffer with the channel's pilot positions over every shift
 // of the range, two bins per cycle, with one accumulation lane per bin of a
 // word. A pass over the per-shift sums then finds the peak and its two
-// neighbors, and a short pipeline applies the no-pilot and split rules.
+// neighbors, and a short pipeline applies the outcome rules in their order.
 module mcf_coarse_search #(
     // Sets the buffer range that the bound checker accepts
     /* verilator lint_off UNUSEDPARAM */
@@ -50,13 +50,17 @@ module mcf_coarse_search #(
   localparam RANGE_W = 5;
   localparam THRESHOLD_W = 16;
   localparam WORD_W = AW - 1;
-  localparam INDEX_W = 8;
-  localparam LANE_ADDRESS_W = 6;
+  localparam INDEX_W = 9;
+  localparam SHIFT_INDEX_W = INDEX_W - 1;
+  localparam LANE_ADDRESS_W = 7;
+  // Shift 2QD + 2 is the last one of a lane, at address 2D + 2 for Q = 2
+  localparam LANE_DEPTH = 65;
   localparam CORRELATION_W = `MCF_FFT_W + (1 << `MCF_TAG_W) + 5;
   localparam TOTAL_W = CORRELATION_W + 7;
   localparam SCALED_PEAK_W = CORRELATION_W + 7;
   localparam DETECT_W = TOTAL_W + THRESHOLD_W;
   localparam SPLIT_W = CORRELATION_W + THRESHOLD_W;
+  localparam CENTER_W = 7;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_ACCUMULATE = 3'd1;
@@ -76,15 +80,15 @@ module mcf_coarse_search #(
   reg [RANGE_W-1:0] range_reg;
   reg [THRESHOLD_W-1:0] detect_reg;
   reg [THRESHOLD_W-1:0] split_reg;
-  reg [6:0] last_index_reg;
-  reg [6:0] center_reg;
-  reg [6:0] window_shifts_reg;
+  reg [SHIFT_INDEX_W-1:0] last_index_reg;
+  reg [CENTER_W-1:0] center_reg;
+  reg [CENTER_W-1:0] window_shifts_reg;
 
-  // QD + 1 is the index of shift 0, 2QD + 2 the last index and 2QD + 1 the
-  // number of shifts in the range
+  // Index c = QD + Q belongs to shift 0, so the sums run over indices 0 to
+  // 2c and the peak range over 1 to 2c - 1
   wire [RANGE_W-1:0] start_range = start_config[`MCF_ACQ_CFG_RANGE];
-  wire [6:0] start_center = (start_doubled ? {1'b0, start_range, 1'b0} : {2'b00, start_range}) +
-      7'd1;
+  wire [CENTER_W-1:0] start_center = start_doubled ? {start_range, 1'b0} + 7'd2 :
+      {2'b00, start_range} + 7'd1;
 
   always @(posedge clk) begin
     if (start_accept) begin
@@ -97,15 +101,15 @@ module mcf_coarse_search #(
       detect_reg        <= start_config[`MCF_ACQ_CFG_DETECT];
       split_reg         <= start_config[`MCF_ACQ_CFG_SPLIT];
       center_reg        <= start_center;
-      last_index_reg    <= {start_center[5:0], 1'b0};
-      window_shifts_reg <= {start_center[5:0], 1'b1} - 7'd2;
+      last_index_reg    <= {start_center, 1'b0};
+      window_shifts_reg <= {start_center[CENTER_W-2:0], 1'b1} - 7'd2;
     end
   end
 
   wire [AW-1:0] half_words = {{(AW - 8) {1'b0}}, 8'd128} << size_reg;
   wire [WORD_W-1:0] word_mask = half_words[WORD_W-1:0] - {{(WORD_W - 1) {1'b0}}, 1'b1};
   wire [POSITION_W-1:0] position_mask = {half_words, 1'b0} - {{(POSITION_W - 1) {1'b0}}, 1'b1};
-  wire [INDEX_W-1:0] step = doubled_reg ? 8'd4 : 8'd2;
+  wire [INDEX_W-1:0] step = doubled_reg ? 9'd4 : 9'd2;
 
   // Control
   wire accumulated;
@@ -200,8 +204,9 @@ module mcf_coarse_search #(
   // Segment preparation
   // A segment is the run of words that holds one pilot's window. At Q = 2 a
   // pilot has two, the even bins in the upper half and then the odd bins in
-  // the lower half. Its first word may hold a bin below the window, which is
-  // why the start index can be -1 or -2.
+  // the lower half, and both start at bin p - D - 1 of their half. The first
+  // word may hold a bin below the window, which is why the start index can
+  // be -1 or -2.
   reg [PILOT_W-1:0] prep_pilot_reg;
   reg prep_odd_reg;
   reg prep_valid_reg;
@@ -218,12 +223,12 @@ module mcf_coarse_search #(
   // The mask clears the top bit, which only a 4,096-bin grid would use
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POSITION_W-1:0] window_start = (position - {{(POSITION_W - RANGE_W) {1'b0}}, range_reg} -
-      {{(POSITION_W - 1) {1'b0}}, !prep_even}) & position_mask;
+      {{(POSITION_W - 1) {1'b0}}, 1'b1}) & position_mask;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [INDEX_W-1:0] start_index;
 
-  assign start_index = !window_start[0] ? {{(INDEX_W - 1) {1'b0}}, prep_even} :
-      (doubled_reg && !prep_even) ? 8'hFE : 8'hFF;
+  assign start_index = !window_start[0] ? {{(INDEX_W - 1) {1'b0}}, doubled_reg && prep_odd_reg} :
+      prep_even ? 9'h1FE : 9'h1FF;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,10 +330,10 @@ module mcf_coarse_search #(
   end
 
   function [LANE_ADDRESS_W-1:0] lane_address;
-    input [INDEX_W-2:0] index;
+    input [SHIFT_INDEX_W-1:0] index;
     input doubled;
     begin
-      lane_address = doubled ? {index[6:2], index[0]} : index[6:1];
+      lane_address = doubled ? {index[7:2], index[0]} : index[7:1];
     end
   endfunction
 
@@ -337,12 +342,12 @@ module mcf_coarse_search #(
     input upper;
     input doubled;
     begin
-      lane_index = doubled ? {1'b0, address[5:1], upper, address[0]} : {1'b0, address, upper};
+      lane_index = doubled ? {1'b0, address[6:1], upper, address[0]} : {1'b0, address, upper};
     end
   endfunction
 
   wire [INDEX_W-1:0] low_index = fetch_index_reg;
-  wire [INDEX_W-1:0] high_index = fetch_index_reg + (doubled_reg ? 8'd2 : 8'd1);
+  wire [INDEX_W-1:0] high_index = fetch_index_reg + (doubled_reg ? 9'd2 : 9'd1);
   wire low_use = !low_index[INDEX_W-1];
   wire high_use = high_index <= {1'b0, last_index_reg};
   wire swap = doubled_reg ? low_index[1] : low_index[0];
@@ -368,15 +373,15 @@ module mcf_coarse_search #(
     if (swap) begin
       bin_use_reg <= {low_use, high_use};
       bin_address_reg <= {
-        lane_address(low_index[INDEX_W-2:0], doubled_reg),
-        lane_address(high_index[INDEX_W-2:0], doubled_reg)
+        lane_address(low_index[SHIFT_INDEX_W-1:0], doubled_reg),
+        lane_address(high_index[SHIFT_INDEX_W-1:0], doubled_reg)
       };
       bin_data_reg <= {read_data[`MCF_BIN_W-1:0], read_data[`MCF_PAIR_W-1:`MCF_BIN_W]};
     end else begin
       bin_use_reg <= {high_use, low_use};
       bin_address_reg <= {
-        lane_address(high_index[INDEX_W-2:0], doubled_reg),
-        lane_address(low_index[INDEX_W-2:0], doubled_reg)
+        lane_address(high_index[SHIFT_INDEX_W-1:0], doubled_reg),
+        lane_address(low_index[SHIFT_INDEX_W-1:0], doubled_reg)
       };
       bin_data_reg <= read_data;
     end
@@ -393,6 +398,7 @@ module mcf_coarse_search #(
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       mcf_search_lane #(
           .ADDRESS_W    (LANE_ADDRESS_W),
+          .DEPTH        (LANE_DEPTH),
           .CORRELATION_W(CORRELATION_W)
       ) u_lane (
           .clk            (clk),
@@ -418,7 +424,7 @@ module mcf_coarse_search #(
   wire [CORRELATION_W-1:0] upper_lane_sum = readout_data[2*CORRELATION_W-1:CORRELATION_W];
 
   // Maximum pass
-  // Both lanes are read at one address per cycle, QD + 2 addresses in all.
+  // Both lanes are read at one address per cycle, c + 1 addresses in all.
   // At Q = 2 the indices do not come in order, so ties compare the index.
   reg [LANE_ADDRESS_W:0] maximum_address_reg;
   reg pass_valid_reg;
@@ -432,7 +438,7 @@ module mcf_coarse_search #(
   reg [INDEX_W-1:0] best_index_reg;
   reg [TOTAL_W-1:0] total_reg;
 
-  wire [LANE_ADDRESS_W:0] maximum_addresses = {1'b0, center_reg[5:0]} + 7'd1;
+  wire [LANE_ADDRESS_W:0] maximum_addresses = {1'b0, center_reg} + 8'd1;
   wire maximum_issue = state_reg == STATE_MAXIMUM && maximum_address_reg < maximum_addresses;
 
   assign maximum_done = state_reg == STATE_MAXIMUM && !maximum_issue && !pass_valid_reg &&
@@ -504,10 +510,10 @@ module mcf_coarse_search #(
   reg [CORRELATION_W-1:0] lower_reg;
   reg [CORRELATION_W-1:0] upper_reg;
 
-  wire [INDEX_W-2:0] below_index = best_index_reg[INDEX_W-2:0] - 1'b1;
-  wire [INDEX_W-2:0] above_index = best_index_reg[INDEX_W-2:0] + 1'b1;
+  wire [SHIFT_INDEX_W-1:0] below_index = best_index_reg[SHIFT_INDEX_W-1:0] - 1'b1;
+  wire [SHIFT_INDEX_W-1:0] above_index = best_index_reg[SHIFT_INDEX_W-1:0] + 1'b1;
   wire probe_below = neighbor_step_reg == 2'd0;
-  wire [INDEX_W-2:0] probe_index = probe_below ? below_index : above_index;
+  wire [SHIFT_INDEX_W-1:0] probe_index = probe_below ? below_index : above_index;
   wire below_lane = doubled_reg ? below_index[1] : below_index[0];
   wire above_lane = doubled_reg ? above_index[1] : above_index[0];
 
@@ -541,24 +547,27 @@ module mcf_coarse_search #(
   assign readout_address = maximum_issue ? maximum_address_reg[LANE_ADDRESS_W-1:0] : probe_address;
 
   // Decision
-  // Each product takes the threshold in two bytes, summed in the next stage.
-  // The operands hold still while deciding, so these stages run free and the
-  // outcome is taken after three cycles.
+  // Each product takes the threshold in two bytes, summed in the next stage,
+  // and the comparisons get a stage of their own. The operands hold still
+  // while deciding, so these stages run free and the outcome is taken after
+  // four cycles.
   reg [TOTAL_W+7:0] detect_low_reg;
   reg [TOTAL_W+7:0] detect_high_reg;
   reg [CORRELATION_W+7:0] split_low_reg;
   reg [CORRELATION_W+7:0] split_high_reg;
   reg [SCALED_PEAK_W-1:0] scaled_peak_reg;
+  reg [CORRELATION_W+1:0] three_quarter_reg;
   reg [DETECT_W-1:0] detect_product_reg;
   reg [SPLIT_W-1:0] split_product_reg;
   reg [DETECT_W-1:0] peak_term_reg;
 
   always @(posedge clk) begin
-    detect_low_reg  <= total_reg * detect_reg[7:0];
-    detect_high_reg <= total_reg * detect_reg[15:8];
-    split_low_reg   <= best_value_reg * split_reg[7:0];
-    split_high_reg  <= best_value_reg * split_reg[15:8];
-    scaled_peak_reg <= best_value_reg * window_shifts_reg;
+    detect_low_reg    <= total_reg * detect_reg[7:0];
+    detect_high_reg   <= total_reg * detect_reg[15:8];
+    split_low_reg     <= best_value_reg * split_reg[7:0];
+    split_high_reg    <= best_value_reg * split_reg[15:8];
+    scaled_peak_reg   <= best_value_reg * window_shifts_reg;
+    three_quarter_reg <= {1'b0, best_value_reg, 1'b0} + {2'b00, best_value_reg};
   end
 
   always @(posedge clk) begin
@@ -567,10 +576,21 @@ module mcf_coarse_search #(
     peak_term_reg <= {{(DETECT_W - SCALED_PEAK_W - 8) {1'b0}}, scaled_peak_reg, 8'd0};
   end
 
-  wire no_pilot = pilots_reg == {PILOT_W{1'b0}} || best_value_reg == {CORRELATION_W{1'b0}} ||
-      peak_term_reg < detect_product_reg;
-  wire lower_high = {lower_reg, 16'd0} > split_product_reg;
-  wire upper_high = {upper_reg, 16'd0} > split_product_reg;
+  // Rule flags
+  reg empty_reg;
+  reg weak_reg;
+  reg split_found_reg;
+  reg lower_strong_reg;
+  reg upper_strong_reg;
+
+  always @(posedge clk) begin
+    empty_reg <= pilots_reg == {PILOT_W{1'b0}} || best_value_reg == {CORRELATION_W{1'b0}};
+    weak_reg <= peak_term_reg < detect_product_reg;
+    split_found_reg <= {lower_reg, 16'd0} > split_product_reg ||
+        {upper_reg, 16'd0} > split_product_reg;
+    lower_strong_reg <= {lower_reg, 2'b00} > three_quarter_reg;
+    upper_strong_reg <= {upper_reg, 2'b00} > three_quarter_reg;
+  end
 
   always @(posedge clk) begin
     if (!rst_n || state_reg != STATE_DECIDE) begin
@@ -592,13 +612,19 @@ module mcf_coarse_search #(
     end
   end
 
+  // The split test at Q = 1 comes before DETECT, because a tone half a
+  // spacing off spreads over two shifts and only passes DETECT at Q = 2.
   always @(posedge clk) begin
-    if (no_pilot) begin
+    if (empty_reg) begin
       done_outcome_reg <= `MCF_SEARCH_NO_PILOT;
-    end else if (doubled_reg) begin
-      done_outcome_reg <= (lower_high && upper_high) ? `MCF_SEARCH_AMBIGUOUS : `MCF_SEARCH_FOUND;
+    end else if (!doubled_reg && split_found_reg) begin
+      done_outcome_reg <= `MCF_SEARCH_SPLIT;
+    end else if (weak_reg) begin
+      done_outcome_reg <= `MCF_SEARCH_NO_PILOT;
+    end else if (doubled_reg && lower_strong_reg && upper_strong_reg) begin
+      done_outcome_reg <= `MCF_SEARCH_AMBIGUOUS;
     end else begin
-      done_outcome_reg <= (lower_high || upper_high) ? `MCF_SEARCH_SPLIT : `MCF_SEARCH_FOUND;
+      done_outcome_reg <= `MCF_SEARCH_FOUND;
     end
     done_shift_reg <= best_index_reg[`MCF_SHIFT_W-1:0] - center_reg;
   end

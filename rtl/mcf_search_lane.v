@@ -7,7 +7,8 @@
 // same shift. The first pilot writes its magnitudes without reading, which
 // clears the sums of the previous search.
 module mcf_search_lane #(
-    parameter ADDRESS_W     = 6,
+    parameter ADDRESS_W     = 7,
+    parameter DEPTH         = 1 << ADDRESS_W,
     parameter CORRELATION_W = 39
 ) (
     input wire clk,
@@ -68,7 +69,7 @@ module mcf_search_lane #(
 
   mcf_ram_1r1w #(
       .WIDTH(CORRELATION_W),
-      .DEPTH(1 << ADDRESS_W)
+      .DEPTH(DEPTH)
   ) u_sums (
       .clk          (clk),
       .write_enable (sum_valid_reg),

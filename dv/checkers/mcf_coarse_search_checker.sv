@@ -50,7 +50,8 @@ module mcf_coarse_search_checker #(
   wire start_accept = start_valid && start_ready;
   wire table_accept = table_read_valid && table_read_ready;
   wire [5:0] start_pilots = start_config[`MCF_ACQ_CFG_PILOTS];
-  wire [6:0] start_span = start_doubled ? 7'(start_config[`MCF_ACQ_CFG_RANGE]) << 1 :
+  // Largest |d*|: D at Q = 1, 2D + 1 at Q = 2
+  wire [6:0] start_span = start_doubled ? {start_config[`MCF_ACQ_CFG_RANGE], 1'b1} :
       7'(start_config[`MCF_ACQ_CFG_RANGE]);
 
   always_ff @(posedge clk) begin

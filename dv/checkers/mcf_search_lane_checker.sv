@@ -1,12 +1,15 @@
 // Search lane read-modify-write hazards and readout exclusion
 module mcf_search_lane_checker #(
-    parameter ADDRESS_W = 6
+    parameter ADDRESS_W = 7,
+    parameter DEPTH = 1 << ADDRESS_W
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                 slot_use,
+    input logic [ADDRESS_W-1:0] slot_address,
     input logic                 readout_valid,
+    input logic [ADDRESS_W-1:0] readout_address,
     input logic                 scale_valid_reg,
     input logic                 scale_first_reg,
     input logic                 scale_near_reg,
@@ -56,6 +59,16 @@ module mcf_search_lane_checker #(
   readout_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(readout_valid && slot_use));
 
+  // The sum RAM may be shallower than its address space
+  addresses_in_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!slot_use || int'(slot_address) < DEPTH) &&
+      (!readout_valid || int'(readout_address) < DEPTH) &&
+      (!sum_valid_reg || int'(sum_address_reg) < DEPTH));
+
 endmodule
 
-bind mcf_search_lane mcf_search_lane_checker #(.ADDRESS_W(ADDRESS_W)) u_checker (.*);
+bind mcf_search_lane mcf_search_lane_checker #(
+    .ADDRESS_W(ADDRESS_W),
+    .DEPTH(DEPTH)
+) u_checker (.*);

@@ -61,8 +61,13 @@ def buffer_words(spectrum, size, doubled, filler):
 
 
 # Coarse search
+def peak_span(range_d, doubled):
+    """Largest |d*|: D at Q = 1 and 2D + 1 at Q = 2."""
+    return 2 * range_d + 1 if doubled else range_d
+
+
 def correlation(spectrum, positions, range_d, doubled):
-    """C(d) for d = -QD-1 .. QD+1 with its allowed interval and bin multiset per shift."""
+    """C(d) for d = -QD-Q .. QD+Q with its allowed interval and bin multiset per shift."""
     q_factor = 2 if doubled else 1
     i_values, q_values, tags = spectrum
     grid = len(i_values)
@@ -76,10 +81,9 @@ def correlation(spectrum, positions, range_d, doubled):
     high = np.ceil(magnitude + steps) - 1.0
     scale = [1 << int(tag) for tag in tags]
 
-    span = q_factor * range_d + 1
-    shifts = list(range(-span, span + 1))
+    span = peak_span(range_d, doubled) + 1
     table = {}
-    for shift in shifts:
+    for shift in range(-span, span + 1):
         bins = [(q_factor * position + shift) % grid for position in positions]
         value = float(sum(exact[b] for b in bins))
         lower = sum(int(low[b]) * scale[b] for b in bins)
@@ -104,10 +108,23 @@ def _linear_range(terms):
     return least, largest
 
 
+def _side_options(table, peak_key, peak_lower, peak_upper, shift, side_weight, peak_weight):
+    """Whether side_weight C(neighbor) > peak_weight C(d*) holds, for each neighbor of d*."""
+    sides = []
+    for neighbor in (shift - 1, shift + 1):
+        _, side_lower, side_upper, side_key = table[neighbor]
+        if side_key == peak_key:
+            terms = [(side_weight - peak_weight, peak_lower, peak_upper)]
+        else:
+            terms = [(side_weight, side_lower, side_upper), (-peak_weight, peak_lower, peak_upper)]
+        least, largest = _linear_range(terms)
+        sides.append(_options(least > 0, largest <= 0))
+    return sides
+
+
 def search(spectrum, positions, range_d, doubled, detect, split):
     """Every (outcome, shift) the specification allows for this buffer and setting."""
-    q_factor = 2 if doubled else 1
-    span = q_factor * range_d
+    span = peak_span(range_d, doubled)
     if not positions:
         return {(NO_PILOT, -span)}
     table = correlation(spectrum, positions, range_d, doubled)
@@ -133,55 +150,78 @@ def search(spectrum, positions, range_d, doubled, detect, split):
         if possible:
             candidates.append(shift)
 
-    # Sums with the peak's multiset equal the peak exactly, so they move with it
-    count = 2 * span + 1
+    # Rules in order. Sums with the peak's multiset equal the peak exactly,
+    # so they move with it.
+    count = len(window)
     allowed = set()
     for shift in candidates:
         _, peak_lower, peak_upper, peak_key = table[shift]
         zero = _options(peak_upper == 0, peak_lower > 0)
+        if True in zero:
+            allowed.add((NO_PILOT, shift))
+        if False not in zero:
+            continue
+
+        if not doubled:
+            sides = _side_options(table, peak_key, peak_lower, peak_upper, shift, 65536, split)
+            split_found = {a or b for a, b in itertools.product(*sides)}
+            if True in split_found:
+                allowed.add((SPLIT, shift))
+            if False not in split_found:
+                continue
+
         same = sum(1 for other in window if table[other][3] == peak_key)
         terms = [(256 * count - detect * same, peak_lower, peak_upper)]
         terms += [(-detect, table[other][1], table[other][2])
                   for other in window if table[other][3] != peak_key]
         least, largest = _linear_range(terms)
         weak = _options(largest < 0, least >= 0)
-        no_pilot = {a or b for a, b in itertools.product(zero, weak)}
-        if True in no_pilot:
+        if True in weak:
             allowed.add((NO_PILOT, shift))
-        if False not in no_pilot:
+        if False not in weak:
             continue
-        sides = []
-        for neighbor in (shift - 1, shift + 1):
-            _, side_lower, side_upper, side_key = table[neighbor]
-            if side_key == peak_key:
-                terms = [(65536 - split, peak_lower, peak_upper)]
-            else:
-                terms = [(65536, side_lower, side_upper), (-split, peak_lower, peak_upper)]
-            least, largest = _linear_range(terms)
-            sides.append(_options(least > 0, largest <= 0))
-        for lower_high, upper_high in itertools.product(*sides):
-            if doubled:
-                allowed.add((AMBIGUOUS if lower_high and upper_high else FOUND, shift))
-            else:
-                allowed.add((SPLIT if lower_high or upper_high else FOUND, shift))
+
+        if doubled:
+            sides = _side_options(table, peak_key, peak_lower, peak_upper, shift, 4, 3)
+            for both in {a and b for a, b in itertools.product(*sides)}:
+                allowed.add((AMBIGUOUS if both else FOUND, shift))
+        else:
+            allowed.add((FOUND, shift))
     return allowed
+
+
+def exact_values(spectrum, positions, range_d, doubled):
+    """C(d) with exact magnitudes over -QD-Q .. QD+Q."""
+    table = correlation(spectrum, positions, range_d, doubled)
+    return {shift: entry[0] for shift, entry in table.items()}
+
+
+def peak_to_mean(spectrum, positions, range_d, doubled):
+    """n C(d*) / S with exact magnitudes, the figure that DETECT / 256 is held against."""
+    span = peak_span(range_d, doubled)
+    values = exact_values(spectrum, positions, range_d, doubled)
+    window = range(-span, span + 1)
+    total = sum(values[shift] for shift in window)
+    return len(window) * max(values[shift] for shift in window) / total
 
 
 def exact_result(spectrum, positions, range_d, doubled, detect, split):
     """The outcome with exact magnitudes, for reporting only."""
-    q_factor = 2 if doubled else 1
-    span = q_factor * range_d
+    span = peak_span(range_d, doubled)
     if not positions:
         return NO_PILOT, -span
-    table = correlation(spectrum, positions, range_d, doubled)
-    values = {shift: table[shift][0] for shift in range(-span - 1, span + 2)}
-    best = max(range(-span, span + 1), key=lambda shift: (values[shift], -shift))
-    total = sum(values[shift] for shift in range(-span, span + 1))
+    values = exact_values(spectrum, positions, range_d, doubled)
+    window = range(-span, span + 1)
+    best = max(window, key=lambda shift: (values[shift], -shift))
+    total = sum(values[shift] for shift in window)
     peak = values[best]
-    if peak == 0 or 256 * (2 * span + 1) * peak < detect * total:
-        return NO_PILOT, best
     lower, upper = values[best - 1], values[best + 1]
-    if doubled:
-        both = 65536 * lower > split * peak and 65536 * upper > split * peak
-        return (AMBIGUOUS if both else FOUND), best
-    return (SPLIT if 65536 * max(lower, upper) > split * peak else FOUND), best
+    if peak == 0:
+        return NO_PILOT, best
+    if not doubled and 65536 * max(lower, upper) > split * peak:
+        return SPLIT, best
+    if 256 * len(window) * peak < detect * total:
+        return NO_PILOT, best
+    if doubled and 4 * lower > 3 * peak and 4 * upper > 3 * peak:
+        return AMBIGUOUS, best
+    return FOUND, best

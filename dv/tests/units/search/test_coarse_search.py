@@ -32,6 +32,7 @@ class Job:
         self.spectrum = spectrum
         self.allowed = model.search(spectrum, self.positions, range_d, doubled, detect, split)
         self.exact = model.exact_result(spectrum, self.positions, range_d, doubled, detect, split)
+        self.expected = None
         self.buffer = 0
         self.channel = 0
         self.loaded = Event()
@@ -84,6 +85,8 @@ class SearchBench:
         weights = {"tone": [(0, 1.0)],
                    "split": [(0, 1.0), (1, self.random.uniform(0.8, 0.95))],
                    "both": [(-1, 0.9), (0, 1.0), (1, 0.9)],
+                   "both_low": [(-1, 0.7), (0, 1.0), (1, 0.7)],
+                   "both_mid": [(-1, 0.8), (0, 1.0), (1, 0.8)],
                    "one_side": [(0, 1.0), (1, 0.85)]}[shape]
         for position in positions:
             for offset, weight in weights:
@@ -101,6 +104,50 @@ class SearchBench:
             if self.random.random() < 0.5:
                 q_values[grid_bin] = model.MANTISSA_MIN
         return i_values, q_values, tag_values.astype(np.int64)
+
+    def pilot_symbol(self, size, positions, tones, snr_db=30.0):
+        """Time samples of a pilot symbol, noise included.
+
+        tones(i) lists (offset in spacings, amplitude, phase) for pilot i,
+        and every tone sits at p_i + offset.
+        """
+        n = 256 << size
+        time = np.arange(n)
+        samples = np.zeros(n, dtype=complex)
+        amplitude = 2.0 ** 13
+        for index, position in enumerate(positions):
+            for offset, weight, phase in tones(index):
+                samples += amplitude * weight * np.exp(
+                    1j * (2 * np.pi * (position + offset) * time / n + phase))
+        sigma = amplitude * 10.0 ** (-snr_db / 20) / np.sqrt(2)
+        samples += sigma * (self.numpy.normal(size=n) + 1j * self.numpy.normal(size=n))
+        return samples
+
+    def grid_spectrum(self, samples, doubled):
+        """Q-grid spectrum of the samples (zero-padded to 2N at Q = 2) as buffer bins.
+
+        Each bin takes the smallest tag that fits its mantissas, sometimes
+        one more, as the FFT's block floating point would leave it.
+        """
+        n = len(samples)
+        values = np.fft.fft(samples, 2 * n if doubled else n)
+        i_values = np.zeros(len(values), dtype=np.int64)
+        q_values = np.zeros(len(values), dtype=np.int64)
+        tags = np.zeros(len(values), dtype=np.int64)
+        for grid_bin, value in enumerate(values):
+            tag = self.random.choice([0, 0, 0, 1])
+            while True:
+                i_value = int(np.rint(value.real / 2.0 ** tag))
+                q_value = int(np.rint(value.imag / 2.0 ** tag))
+                if (model.MANTISSA_MIN <= min(i_value, q_value)
+                        and max(i_value, q_value) <= model.MANTISSA_MAX):
+                    break
+                tag += 1
+            i_values[grid_bin] = i_value
+            q_values[grid_bin] = q_value
+            tags[grid_bin] = tag
+        assert tags.max() <= 15
+        return i_values, q_values, tags
 
     def positions(self, size, count, near_edges=False, spacing=1):
         """Distinct positions, at least spacing apart on the circle of N bins."""
@@ -123,8 +170,10 @@ class SearchBench:
             range_d = self.random.choice([0, 1, 2, self.random.randint(0, 31), 31])
         count = self.random.choice([1, 2, self.random.randint(1, 32), 32])
         positions = self.positions(size, count, near_edges=self.random.random() < 0.3)
-        span = (2 if doubled else 1) * range_d
-        shift = self.random.choice([-span, span, self.random.randint(-span, span)])
+        span = model.peak_span(range_d, doubled)
+        shift = self.random.choice([-span, span, -span - 1, span + 1,
+                                    self.random.randint(-span, span),
+                                    self.random.randint(-span, span)])
         shape = self.random.choice(["tone", "tone", "split", "both"] if doubled else
                                    ["tone", "tone", "split"])
         tags = self.random.choice(["spread", "flat", "random"])
@@ -256,28 +305,29 @@ class SearchBench:
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def edge_shifts_and_wrap(dut):
-    """Pilots next to bin 0 and N - 1 with the tone at the ends of the range."""
+    """Pilots next to bin 0 and N - 1 with the tone at the ends of the peak range."""
     bench = SearchBench(dut, 1)
     await bench.start()
     jobs = []
     for size in (0, 1):
         for doubled in (False, True):
             for range_d in (0, 1, 31):
-                span = (2 if doubled else 1) * range_d
+                span = model.peak_span(range_d, doubled)
                 for shift in (-span, span):
                     positions = bench.positions(size, bench.random.randint(1, 6), near_edges=True,
                                                 spacing=3)
                     spectrum = bench.spectrum(size, doubled, positions, shift, noise_bits=6,
                                               amplitude_bits=15)
                     detect = 512 if range_d else 256
-                    jobs.append(Job(f"edge {shift}", size, doubled, range_d, positions, detect,
-                                    60000, spectrum))
+                    job = Job(f"edge {shift}", size, doubled, range_d, positions, detect, 60000,
+                              spectrum)
+                    job.expected = (model.FOUND, shift)
+                    jobs.append(job)
     await bench.run(jobs)
     bench.summary()
     for job in jobs:
-        span = (2 if job.doubled else 1) * job.range_d
-        assert job.exact[0] == model.FOUND and abs(job.exact[1]) == span, job.describe()
-        assert job.result == job.exact, job.describe()
+        assert job.exact == job.expected, job.describe()
+        assert job.result == job.expected, job.describe()
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -304,7 +354,7 @@ async def ties_take_lowest_shift(dut):
     bench.summary()
     for job in jobs:
         assert len(job.allowed) == 1, job.describe()
-        span = (2 if job.doubled else 1) * job.range_d
+        span = model.peak_span(job.range_d, job.doubled)
         expected_shift = -span if job.name == "flat" else -3
         assert job.result[1] == expected_shift, job.describe()
 
@@ -337,45 +387,232 @@ async def repeated_shift_hits(dut):
 
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
-async def no_pilot_and_split_rules(dut):
-    """Every outcome, each well clear of its threshold."""
+async def outcome_rules(dut):
+    """Every outcome, each well clear of its threshold.
+
+    At Q = 1 the split test comes before DETECT, so plain noise splits and
+    only a clean but weak peak ends as no pilot. At Q = 2 both neighbors
+    must pass 3/4 of the peak, whatever SPLIT is.
+    """
     bench = SearchBench(dut, 3)
     await bench.start()
     jobs = []
     for doubled in (False, True):
         size = bench.random.choice([0, 1])
         grid = (2 if doubled else 1) * (256 << size)
-        positions = bench.positions(size, 12)
+        # Spaced so that no pilot's tone bins land next to another's
+        positions = bench.positions(size, 12, spacing=3)
         zero = (np.zeros(grid, dtype=np.int64), np.zeros(grid, dtype=np.int64),
                 np.full(grid, 7, dtype=np.int64))
-        jobs.append(Job("no pilots", size, doubled, 6, [], 256, 30000, zero))
-        jobs.append(Job("zero spectrum", size, doubled, 6, positions, 256, 30000, zero))
+        cases = [("no pilots", [], 256, 30000, zero, model.NO_PILOT),
+                 ("zero spectrum", positions, 256, 30000, zero, model.NO_PILOT)]
         noise = bench.spectrum(size, doubled, positions, 0, noise_bits=10, amplitude_bits=10,
                                tags="flat")
-        jobs.append(Job("noise only", size, doubled, 6, positions, 2048, 30000, noise))
+        cases.append(("noise only", positions, 2048, 30000, noise,
+                      model.NO_PILOT if doubled else model.SPLIT))
+        weak = bench.spectrum(size, doubled, positions, 4, noise_bits=10, amplitude_bits=13,
+                              tags="flat")
+        cases.append(("weak tone", positions, 2048, 30000, weak, model.NO_PILOT))
         tone = bench.spectrum(size, doubled, positions, 3, noise_bits=4, amplitude_bits=14)
-        jobs.append(Job("tone", size, doubled, 6, positions, 768, 30000, tone))
+        cases.append(("tone", positions, 768, 30000, tone, model.FOUND))
         split = bench.spectrum(size, doubled, positions, -2, shape="split", noise_bits=4,
                                amplitude_bits=14)
-        jobs.append(Job("split pair", size, doubled, 6, positions, 768, 30000, split))
+        cases.append(("split pair", positions, 768, 30000, split,
+                      model.FOUND if doubled else model.SPLIT))
         if doubled:
             both = bench.spectrum(size, doubled, positions, 5, shape="both", noise_bits=4,
                                   amplitude_bits=14)
-            jobs.append(Job("both neighbors", size, doubled, 6, positions, 768, 30000, both))
+            cases.append(("both neighbors", positions, 768, 30000, both, model.AMBIGUOUS))
+            low = bench.spectrum(size, doubled, positions, -6, shape="both_low", noise_bits=4,
+                                 amplitude_bits=14)
+            cases.append(("both under 3/4, SPLIT low", positions, 768, 30000, low, model.FOUND))
+            middle = bench.spectrum(size, doubled, positions, 8, shape="both_mid", noise_bits=4,
+                                    amplitude_bits=14)
+            cases.append(("both over 3/4, SPLIT high", positions, 768, 62000, middle,
+                          model.AMBIGUOUS))
             one = bench.spectrum(size, doubled, positions, -7, shape="one_side", noise_bits=4,
                                  amplitude_bits=14)
-            jobs.append(Job("one neighbor", size, doubled, 6, positions, 768, 30000, one))
+            cases.append(("one neighbor", positions, 768, 30000, one, model.FOUND))
+        for name, pilots, detect, split, spectrum, outcome in cases:
+            job = Job(name, size, doubled, 6, pilots, detect, split, spectrum)
+            job.expected = outcome
+            jobs.append(job)
     await bench.run(jobs)
     bench.summary()
-    expected = {("no pilots", False): model.NO_PILOT, ("zero spectrum", False): model.NO_PILOT,
-                ("noise only", False): model.NO_PILOT, ("tone", False): model.FOUND,
-                ("split pair", False): model.SPLIT, ("no pilots", True): model.NO_PILOT,
-                ("zero spectrum", True): model.NO_PILOT, ("noise only", True): model.NO_PILOT,
-                ("tone", True): model.FOUND, ("split pair", True): model.FOUND,
-                ("both neighbors", True): model.AMBIGUOUS, ("one neighbor", True): model.FOUND}
     for job in jobs:
         assert len(job.allowed) == 1, f"{job.describe()} is not clear of its thresholds"
-        assert job.result[0] == expected[(job.name, job.doubled)], job.describe()
+        assert job.exact[0] == job.expected, job.describe()
+        assert job.result[0] == job.expected, job.describe()
+
+
+def two_pass_jobs(bench, name, size, range_d, positions, samples, detect, split):
+    """The Q = 1 search of a pilot symbol and the Q = 2 search that its odd pass allows."""
+    return [Job(f"{name} Q=1", size, False, range_d, positions, detect, split,
+                bench.grid_spectrum(samples, False)),
+            Job(f"{name} Q=2", size, True, range_d, positions, detect, split,
+                bench.grid_spectrum(samples, True))]
+
+
+def assert_outcome(job, outcome, shifts):
+    """Every result the reference allows has this outcome and a shift among shifts.
+
+    A tone half a spacing off can leave the two Q = 1 peaks inside the error
+    band of each other, so both shifts may be allowed there.
+    """
+    assert all(allowed == outcome and shift in shifts for allowed, shift in job.allowed), (
+        f"{job.describe()}: reference allows "
+        f"{sorted((model.OUTCOME_NAMES[o], d) for o, d in job.allowed)}")
+    assert job.result in job.allowed, job.describe()
+
+
+def neighbor_ratios(job, shift):
+    values = model.exact_values(job.spectrum, job.positions, job.range_d, job.doubled)
+    return values[shift - 1] / values[shift], values[shift + 1] / values[shift]
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def half_spacing_tone(dut):
+    """A tone k + 1/2 spacings off splits at Q = 1 and is found at Q = 2.
+
+    Both Q = 2 neighbors sit near 2/pi of the peak, which is above SPLIT
+    here, so only the fixed 3/4 ratio keeps the outcome at FOUND.
+    """
+    bench = SearchBench(dut, 9)
+    await bench.start()
+    range_d = 8
+    split = 32768
+    cases = []
+    for size in (0, 1):
+        for k in (-range_d - 1, bench.random.randint(-range_d, range_d - 1), range_d):
+            positions = bench.positions(size, 12, spacing=3)
+            phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
+            samples = bench.pilot_symbol(size, positions,
+                                         lambda index: [(k + 0.5, 1.0, phases[index])])
+            cases.append((k, two_pass_jobs(bench, f"tone at {k} + 1/2", size, range_d,
+                                           positions, samples, 512, split)))
+    await bench.run([job for _, pair in cases for job in pair])
+    bench.summary()
+    for k, (even, doubled) in cases:
+        assert_outcome(even, model.SPLIT, (k, k + 1))
+        assert_outcome(doubled, model.FOUND, (2 * k + 1,))
+        for ratio in neighbor_ratios(doubled, 2 * k + 1):
+            assert split / 65536 < ratio < 0.7, f"{doubled.describe()}: neighbor ratio {ratio:.3f}"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def two_tones_within_a_spacing(dut):
+    """Two tones 0.6 spacings apart around k + 1/2 split at Q = 1 and are ambiguous at Q = 2.
+
+    The second tone's phase steps evenly over the pilots. SPLIT is set above
+    both Q = 2 neighbors, so only the fixed 3/4 ratio gives AMBIGUOUS.
+    """
+    bench = SearchBench(dut, 10)
+    await bench.start()
+    range_d = 8
+    split = 62000
+    cases = []
+    for size, count in ((0, 12), (1, 16)):
+        k = bench.random.randint(-range_d, range_d - 1)
+        positions = bench.positions(size, count, spacing=3)
+        phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
+
+        def tones(index, k=k, phases=phases, count=count):
+            step = 2 * np.pi * (index + 0.5) / count
+            return [(k + 0.2, 1.0, phases[index]), (k + 0.8, 1.0, phases[index] + step)]
+
+        samples = bench.pilot_symbol(size, positions, tones)
+        cases.append((k, two_pass_jobs(bench, f"tones at {k} + 0.2 and 0.8", size, range_d,
+                                       positions, samples, 512, split)))
+    await bench.run([job for _, pair in cases for job in pair])
+    bench.summary()
+    for k, (even, doubled) in cases:
+        assert_outcome(even, model.SPLIT, (k, k + 1))
+        assert_outcome(doubled, model.AMBIGUOUS, (2 * k + 1,))
+        for ratio in neighbor_ratios(doubled, 2 * k + 1):
+            assert 0.8 < ratio < split / 65536, f"{doubled.describe()}: neighbor ratio {ratio:.3f}"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def detect_after_split(dut):
+    """DETECT is applied at the final Q only.
+
+    A tone k + 1/2 spacings off has a peak-to-mean ratio under DETECT at
+    Q = 1, splits there, and passes DETECT at Q = 2. Noise alone splits at
+    Q = 1 as well and ends as no pilot at Q = 2.
+    """
+    bench = SearchBench(dut, 11)
+    await bench.start()
+    range_d = 8
+    detect = 1280
+    positions = bench.positions(0, 12, spacing=3)
+    phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
+    k = bench.random.randint(-range_d, range_d - 1)
+    samples = bench.pilot_symbol(0, positions, lambda index: [(k + 0.5, 1.0, phases[index])])
+    tone = two_pass_jobs(bench, f"tone at {k} + 1/2", 0, range_d, positions, samples, detect,
+                         32768)
+    noise = two_pass_jobs(bench, "noise", 0, range_d, positions,
+                          bench.pilot_symbol(0, positions, lambda index: [], snr_db=-20.0),
+                          detect, 32768)
+    await bench.run(tone + noise)
+    bench.summary()
+    even, doubled = tone
+    low = model.peak_to_mean(even.spectrum, positions, range_d, False)
+    high = model.peak_to_mean(doubled.spectrum, positions, range_d, True)
+    dut._log.info(f"peak-to-mean {low:.2f} at Q = 1 and {high:.2f} at Q = 2, "
+                  f"DETECT {detect / 256:.2f}")
+    assert low < 0.8 * detect / 256 and high > 1.2 * detect / 256, "stimulus misses DETECT"
+    assert_outcome(even, model.SPLIT, (k, k + 1))
+    assert_outcome(doubled, model.FOUND, (2 * k + 1,))
+    assert_outcome(noise[0], model.SPLIT, range(-range_d, range_d + 1))
+    assert_outcome(noise[1], model.NO_PILOT, range(-2 * range_d - 1, 2 * range_d + 2))
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def tone_beyond_range(dut):
+    """A tone D + 0.45 spacings off lands on d* = 2D + 1 at Q = 2, both signs, D = 8 and 31."""
+    bench = SearchBench(dut, 12)
+    await bench.start()
+    cases = []
+    for size, range_d in ((0, 8), (1, 31)):
+        for sign in (-1, 1):
+            positions = bench.positions(size, 10, spacing=3)
+            phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
+            offset = sign * (range_d + 0.45)
+            samples = bench.pilot_symbol(size, positions,
+                                         lambda index: [(offset, 1.0, phases[index])])
+            cases.append((sign, range_d, two_pass_jobs(bench, f"tone at {offset}", size, range_d,
+                                                       positions, samples, 512, 32768)))
+    await bench.run([job for _, _, pair in cases for job in pair])
+    bench.summary()
+    for sign, range_d, (even, doubled) in cases:
+        assert_outcome(even, model.SPLIT, (sign * range_d,))
+        assert_outcome(doubled, model.FOUND, (sign * (2 * range_d + 1),))
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def clean_pilot_at_fractional_offsets(dut):
+    """Noise-free pilots at 2.3, 3.3 and -1.7 spacings with the top-level tracking settings.
+
+    P = 8 pilots at least 12 bins apart, D = 8, DETECT 4.0 and SPLIT 0.6 must
+    give FOUND at the nearest shift on the first pass.
+    """
+    bench = SearchBench(dut, 13)
+    await bench.start()
+    jobs = []
+    for offset in (2.3, 3.3, -1.7):
+        positions = bench.positions(0, 8, spacing=12)
+        phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
+        samples = bench.pilot_symbol(0, positions, lambda index: [(offset, 1.0, phases[index])],
+                                     snr_db=150.0)
+        job = Job(f"clean pilot at {offset}", 0, False, 8, positions, 0x0400, 0x999A,
+                  bench.grid_spectrum(samples, False))
+        job.expected = (model.FOUND, round(offset))
+        jobs.append(job)
+    await bench.run(jobs)
+    bench.summary()
+    for job in jobs:
+        assert job.allowed == {job.expected}, job.describe()
+        assert job.result == job.expected, job.describe()
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -426,6 +663,20 @@ async def reset_mid_search(dut):
     bench.summary()
 
 
+def window_words(job):
+    """Buffer words that hold a bin of some pilot's correlation window, counted per segment."""
+    n = 256 << job.size
+    low = -job.range_d - 1
+    # Even bins X(k) for k = p - D - 1 .. p + D + 1, odd-pass bins j = p - D - 1 .. p + D
+    segments = [job.range_d + 1] + ([job.range_d] if job.doubled else [])
+    words = 0
+    for position in job.positions:
+        for high in segments:
+            first = (position + low) % n
+            words += (first + high - low) // 2 - first // 2 + 1
+    return words
+
+
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def search_cycles(dut):
     """Cycles from the accepted start to the result for P = 17 and D = 8."""
@@ -438,9 +689,10 @@ async def search_cycles(dut):
         jobs.append(Job("cycles", 1, doubled, 8, positions, 512, 60000, spectrum))
     await bench.run(jobs)
     for job in jobs:
-        span = (2 if job.doubled else 1) * job.range_d
-        budget = len(job.positions) * (2 * span + 3) / 2
+        q_factor = 2 if job.doubled else 1
+        budget = len(job.positions) * (2 * q_factor * job.range_d + 3) / 2
+        needed = window_words(job)
         dut._log.info(f"{job.describe()}: {job.cycles} cycles, {job.reads} buffer reads, "
-                      f"budget term P (2QD + 3) / 2 = {budget:.1f}")
-        assert job.reads <= budget + 1.5 * len(job.positions), job.describe()
-        assert job.cycles <= job.reads + span + 64, job.describe()
+                      f"{needed} words hold window bins, P (2QD + 3) / 2 = {budget:.1f}")
+        assert job.reads <= needed, job.describe()
+        assert job.cycles <= job.reads + q_factor * (job.range_d + 1) + 64, job.describe()
