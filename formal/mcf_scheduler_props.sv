@@ -11,6 +11,10 @@ module mcf_retention_owner_props #(
 
     input logic [             23:0] time_now,
     input logic [             15:0] reserve_timeout,
+    input logic                     symbol_valid,
+    input logic [              3:0] symbol_channel,
+    input logic [             17:0] symbol_period,
+    input logic [ NUM_CHANNELS-1:0] pilot_waiting,
     input logic                     grant_request_valid,
     input logic [              3:0] grant_request_channel,
     input logic                     analysis_dispatch_valid,
@@ -37,6 +41,7 @@ module mcf_retention_owner_props #(
   logic [NUM_RETENTION*24-1:0] pending_deadline;
   logic [   NUM_RETENTION-1:0] owned;
   logic [ NUM_RETENTION*4-1:0] owner;
+  logic [   NUM_RETENTION-1:0] aborted;
   logic                        analysis_done_valid;
   logic [                 1:0] analysis_done_buffer;
   logic                        analysis_done_pass;
@@ -54,6 +59,10 @@ module mcf_retention_owner_props #(
       .rst_n                   (rst_n),
       .time_now                (time_now),
       .reserve_timeout         (reserve_timeout),
+      .symbol_valid            (symbol_valid),
+      .symbol_channel          (symbol_channel),
+      .symbol_period           (symbol_period),
+      .pilot_waiting           (pilot_waiting),
       .grant_request_valid     (grant_request_valid),
       .grant_request_channel   (grant_request_channel),
       .grant_valid             (grant_valid),
@@ -78,6 +87,7 @@ module mcf_retention_owner_props #(
       .pending_deadline        (pending_deadline),
       .retention_owned         (owned),
       .retention_owner         (owner),
+      .retention_aborted       (aborted),
       .analysis_done_valid     (analysis_done_valid),
       .analysis_done_buffer    (analysis_done_buffer),
       .analysis_done_pass      (analysis_done_pass),
@@ -102,6 +112,7 @@ module mcf_retention_owner_props #(
     if (!started) assume (!rst_n);
     assume (grant_request_channel < NUM_CHANNELS);
     assume (apply_channel < NUM_CHANNELS);
+    assume (symbol_channel < NUM_CHANNELS);
     assume (analysis_dispatch_buffer < NUM_RETENTION);
     assume (copy_done_buffer < NUM_RETENTION);
     assume (analysis_end_buffer < NUM_RETENTION);
@@ -154,6 +165,9 @@ module mcf_retention_owner_props #(
         assert (u_owner.state_reg[first] <= 3'd5);
         assert (!owned[first] || (job_channel[first] == owner[first*4+:4]));
         assert ((u_owner.state_reg[first] != 3'd1) || (owner[first*4+:4] < NUM_CHANNELS));
+
+        // An aborted attempt keeps its buffer until it is drained
+        assert (!aborted[first] || owned[first]);
       end
       if (grant_valid) begin
         assert (grant_buffer < NUM_RETENTION);
@@ -187,6 +201,32 @@ module mcf_retention_owner_props #(
     end
   end
 
+  // A reservation ends in the cycle after its holder can't use it or ran out of periods
+  logic [NUM_RETENTION-1:0] unusable_before;
+  logic [              3:0] holder_before  [NUM_RETENTION];
+
+  always @(posedge clk) begin
+    for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+      unusable_before[buffer] <= (u_owner.state_reg[buffer] == 3'd1) &&
+          (pilot_waiting[owner[buffer*4+:4]] || !channel_enable[owner[buffer*4+:4]] ||
+           !channel_acquiring[owner[buffer*4+:4]] ||
+           (apply_valid && (apply_channel == owner[buffer*4+:4])) ||
+           (u_owner.age_reg[buffer] >= reserve_timeout));
+      holder_before[buffer] <= owner[buffer*4+:4];
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n && rst_before) begin
+      for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+        if (unusable_before[buffer]) begin
+          assert (!((u_owner.state_reg[buffer] == 3'd1) &&
+                    (owner[buffer*4+:4] == holder_before[buffer])));
+        end
+      end
+    end
+  end
+
 endmodule
 
 // Job queues against numbered descriptors, pushed only when there is room
@@ -206,6 +246,7 @@ module mcf_job_queue_props #(
 
   logic [      NUM_CHANNELS-1:0] head_valid;
   logic [NUM_CHANNELS*WIDTH-1:0] head_data;
+  logic [      NUM_CHANNELS-1:0] queue_occupied;
   logic [      NUM_CHANNELS-1:0] queue_full;
 
   mcf_job_queue #(
@@ -220,8 +261,9 @@ module mcf_job_queue_props #(
       .pop_valid   (pop_valid),
       .pop_channel (pop_channel),
       .head_valid  (head_valid),
-      .head_data   (head_data),
-      .queue_full  (queue_full)
+      .head_data     (head_data),
+      .queue_occupied(queue_occupied),
+      .queue_full    (queue_full)
   );
 
   logic started = 1'b0;
@@ -263,6 +305,7 @@ module mcf_job_queue_props #(
         assert (WIDTH'(u_queue.count_reg[channel]) == WIDTH'(posted[channel] - taken[channel]));
         assert (u_queue.count_reg[channel] <= 5'd16);
         assert (queue_full[channel] == (u_queue.count_reg[channel] == 5'd16));
+        assert (queue_occupied[channel] == (posted[channel] != taken[channel]));
         assert (!head_valid[channel] || (u_queue.count_reg[channel] != 5'd0));
         assert (!head_valid[channel] || (head_data[channel*WIDTH+:WIDTH] == taken[channel]));
 
@@ -309,6 +352,9 @@ module mcf_scheduler_props #(
     input logic                     credit_load_valid,
     input logic [              3:0] credit_load_channel,
     input logic [              7:0] credit_load_value,
+    input logic                     credit_add_valid,
+    input logic [              3:0] credit_add_channel,
+    input logic [              8:0] credit_add_value,
     input logic                     apply_valid,
     input logic [              3:0] apply_channel,
     input logic [ NUM_CHANNELS-1:0] channel_enable,
@@ -361,6 +407,7 @@ module mcf_scheduler_props #(
   logic [                3:0] analysis_done_channel;
   logic [  NUM_RETENTION-1:0] retention_owned;
   logic [NUM_RETENTION*4-1:0] retention_owner;
+  logic [  NUM_RETENTION-1:0] retention_aborted;
   logic                       credit_overflow_valid;
   logic [                3:0] credit_overflow_channel;
   logic                       acq_skipped_valid;
@@ -406,6 +453,7 @@ module mcf_scheduler_props #(
     assume (symbol_channel < NUM_CHANNELS);
     assume (s_axis_credit_tdest < NUM_CHANNELS);
     assume (credit_load_channel < NUM_CHANNELS);
+    assume (credit_add_channel < NUM_CHANNELS);
     assume (apply_channel < NUM_CHANNELS);
     assume (result_buffer < NUM_RETENTION);
     assume (odd_request_buffer < NUM_RETENTION);
@@ -415,10 +463,6 @@ module mcf_scheduler_props #(
       assume (symbol_descriptor[`MCF_DESC_SYMBOL] == posted[symbol_channel]);
     end
     if (reorder_release_valid) assume (outstanding != 13'd0);
-
-    // A host load of zero withdraws a winner at its commit, and a host that did so
-    // every few cycles could hold the FFT idle, so the idle bound assumes none.
-    if (credit_load_valid) assume (credit_load_value != 8'd0);
   end
 
   // The FFT ends a copy or analysis job only after its last feed word
@@ -455,11 +499,45 @@ module mcf_scheduler_props #(
     end
   end
 
-  // Bounded wait: the FFT idles at most IDLE_BOUND cycles while a job is eligible
-  logic [7:0] idle_count;
+  // Reference credit count
+  logic [7:0] credit_model[NUM_CHANNELS];
+
+  function automatic logic [7:0] limited(input logic signed [11:0] total);
+    if (total < 0) limited = 8'd0;
+    else if (total > 255) limited = 8'd255;
+    else limited = total[7:0];
+  endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic signed [11:0] total;
+      total = 12'(signed'({1'b0, credit_model[channel]}));
+      if (credit_load_valid && (credit_load_channel == channel)) begin
+        total = 12'(signed'({1'b0, credit_load_value}));
+      end else begin
+        if (credit_add_valid && (credit_add_channel == channel)) begin
+          total = total + 12'(signed'(credit_add_value));
+        end
+        if (u_scheduler.commit_record && (u_scheduler.commit_channel == channel)) begin
+          total = total - 12'sd1;
+        end
+      end
+      if (s_axis_credit_tvalid && (s_axis_credit_tdest == channel)) begin
+        total = total + 12'(signed'({1'b0, s_axis_credit_tdata}));
+      end
+      credit_model[channel] <= rst_n ? limited(total) : 8'd0;
+    end
+  end
+
+  // Bounded wait: the FFT idles at most IDLE_BOUND cycles while a job is eligible. A host
+  // load of zero or a negative add can take away the winner at its commit, so the bound is
+  // counted from the last such write.
+  logic [7:0] idle_count;
+  wire withdraw = (credit_load_valid && (credit_load_value == 8'd0)) ||
+      (credit_add_valid && credit_add_value[8]);
+
+  always @(posedge clk) begin
+    if (!rst_n || withdraw) begin
       idle_count <= '0;
     end else if ((|u_scheduler.leaf_valid_reg) && !feed_valid && !u_scheduler.next_valid_reg) begin
       idle_count <= idle_count + 1'b1;
@@ -516,6 +594,9 @@ module mcf_scheduler_props #(
       assert (idle_count <= IDLE_BOUND);
 
       // Credits and reorder space
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        assert (credit_count[channel*8+:8] == credit_model[channel]);
+      end
       if (u_scheduler.commit_record) begin
         assert (credit_count[u_scheduler.commit_channel*8+:8] != 8'd0);
         assert (u_scheduler.reorder_free_reg >= {2'd0, u_scheduler.commit_half});

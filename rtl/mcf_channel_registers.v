@@ -26,6 +26,7 @@ module mcf_channel_registers #(
     input wire [`MCF_ACQ_CFG_W-1:0] commit_acquisition,
     input wire [`MCF_TRK_CFG_W-1:0] commit_tracking,
     input wire [`MCF_GRANULE_W-1:0] commit_granules,
+    input wire                      commit_immediate,
     input wire                      verdict_valid,
     input wire                      verdict_accepted,
     input wire [ `MCF_REASON_W-1:0] verdict_reason,
@@ -55,6 +56,7 @@ module mcf_channel_registers #(
     output wire [  `MCF_ACQ_CFG_W-1:0] acquisition_config,
     output wire [  `MCF_TRK_CFG_W-1:0] tracking_config,
     output wire                        awaiting_apply,
+    output wire                        table_locked,
     output wire [                15:0] effective_rate,
     output wire                        epoch_condition,
     output wire [`MCF_FREQUENCY_W-1:0] nco_frequency
@@ -105,6 +107,7 @@ module mcf_channel_registers #(
   reg [SETTINGS_W-1:0] pending_reg;
   reg [SETTINGS_W-1:0] active_reg;
   reg awaiting_reg;
+  reg immediate_reg;
   reg [`MCF_REASON_W-1:0] reason_reg;
   reg [`MCF_FREQUENCY_W-1:0] nco_frequency_reg;
   reg [EVENT_W-1:0] event_reg;
@@ -127,6 +130,7 @@ module mcf_channel_registers #(
   assign tracking_config = active_reg[APPLIED_W+`MCF_ACQ_CFG_W+:`MCF_TRK_CFG_W];
   assign active_granules = active_reg[SETTINGS_W-1-:`MCF_GRANULE_W];
   assign awaiting_apply = awaiting_reg;
+  assign table_locked = awaiting_reg && !immediate_reg;
   assign effective_rate = (pending_rate > active_rate) ? pending_rate : active_rate;
   assign epoch_condition    = (pending_reg[`MCF_CFG_MODE] != active_config_word[`MCF_CFG_MODE])
       || (pending_reg[`MCF_CFG_ENABLE] && !active_config_word[`MCF_CFG_ENABLE]);
@@ -230,12 +234,14 @@ module mcf_channel_registers #(
   // Pending and active copies
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg  <= {SETTINGS_W{1'b0}};
-      active_reg   <= {SETTINGS_W{1'b0}};
-      awaiting_reg <= 1'b0;
+      pending_reg   <= {SETTINGS_W{1'b0}};
+      active_reg    <= {SETTINGS_W{1'b0}};
+      awaiting_reg  <= 1'b0;
+      immediate_reg <= 1'b0;
     end else begin
       if (commit_fire) begin
-        pending_reg <= {commit_granules, commit_tracking, commit_acquisition, commit_config};
+        pending_reg   <= {commit_granules, commit_tracking, commit_acquisition, commit_config};
+        immediate_reg <= commit_immediate;
       end
       if (apply) begin
         active_reg <= pending_reg;

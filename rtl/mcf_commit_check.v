@@ -4,8 +4,10 @@
 // check at a time takes a snapshot of the channel's shadow settings, reads the
 // shadow pilot table in sequence and computes the ring size, then picks the first
 // failing rule (RANGE, PENDING, RATE, DRAINING, MEMORY). An accepted commit is
-// offered to the ingress and held until commit_ready; the next check starts only
-// after that, so it always sees the free pool already reduced by this one.
+// offered to the ingress and held until commit_ready. Its verdict follows one
+// cycle after the handover, when the ingress has taken the registered commit, so
+// CHECKING drops only once an immediate commit is applied, and the next check
+// sees the free pool already reduced by this one.
 module mcf_commit_check #(
     parameter NUM_CHANNELS = 16
 ) (
@@ -65,6 +67,7 @@ module mcf_commit_check #(
   localparam [2:0] STATE_SCAN = 3'd2;
   localparam [2:0] STATE_DECIDE = 3'd3;
   localparam [2:0] STATE_OFFER = 3'd4;
+  localparam [2:0] STATE_HANDOVER = 3'd5;
 
   // Cycles from the snapshot until the ring size and the rate sum have settled
   localparam [3:0] SETTLE_CYCLES = 4'd7;
@@ -151,8 +154,9 @@ module mcf_commit_check #(
   assign scan_valid   = scan_issue;
   assign scan_channel = channel_reg;
   assign scan_index   = scan_index_reg;
-  // The table stays held from the snapshot until the commit is handed over, so no
-  // host write lands between the scan and the PENDING lock of an accepted commit
+  // The table stays held from the snapshot until the ingress has taken the
+  // commit, so no host write lands between the scan and the PENDING lock of an
+  // accepted commit, or between an immediate commit and its apply
   assign scan_busy    = (state_reg != STATE_IDLE);
 
   // Returned positions
@@ -341,13 +345,17 @@ module mcf_commit_check #(
 
         STATE_OFFER: begin
           if (commit_ready) begin
-            offer_reg        <= 1'b0;
-            verdict_valid    <= 1'b1;
-            verdict_channel  <= channel_reg;
-            verdict_accepted <= 1'b1;
-            verdict_reason   <= `MCF_REASON_NONE;
-            state_reg        <= STATE_IDLE;
+            offer_reg <= 1'b0;
+            state_reg <= STATE_HANDOVER;
           end
+        end
+
+        STATE_HANDOVER: begin
+          verdict_valid    <= 1'b1;
+          verdict_channel  <= channel_reg;
+          verdict_accepted <= 1'b1;
+          verdict_reason   <= `MCF_REASON_NONE;
+          state_reg        <= STATE_IDLE;
         end
 
         default: state_reg <= STATE_IDLE;

@@ -38,10 +38,12 @@ module mcf_derotator #(
     input wire                        estimate_write_valid,
     input wire [  `MCF_CHANNEL_W-1:0] estimate_write_channel,
     input wire [`MCF_FREQUENCY_W-1:0] estimate_write_value,
+    input wire                        estimate_write_raise,
     input wire                        epoch_raise_valid,
     input wire [  `MCF_CHANNEL_W-1:0] epoch_raise_channel,
 
-    output wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] channel_frequency
+    output wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] channel_frequency,
+    output wire [    NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch
 );
 
   // Stage numbers count cycles after the feed word
@@ -142,9 +144,11 @@ module mcf_derotator #(
       .estimate_write_valid   (estimate_write_valid),
       .estimate_write_channel (estimate_write_channel),
       .estimate_write_value   (estimate_write_value),
+      .estimate_write_raise   (estimate_write_raise),
       .epoch_raise_valid      (epoch_raise_valid),
       .epoch_raise_channel    (epoch_raise_channel),
       .channel_frequency      (channel_frequency),
+      .channel_epoch          (channel_epoch),
       .stamp_frequency        (stamp_frequency),
       .stamp_epoch            (stamp_epoch),
       .phase_even             (phase_even),

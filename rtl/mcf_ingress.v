@@ -2,9 +2,12 @@
 
 // Ingress: accepts every input beat, polices and frames it in its channel's
 // context, writes the useful words into the channel's granule ring and posts a
-// descriptor for each complete symbol. A beat is registered, handled in one
-// cycle by its channel and written to the input memory from the next register,
-// and the descriptor then takes four more stages for peak, period and deadline.
+// descriptor for each complete symbol. A beat passes two input registers, is
+// handled in one cycle by its channel and written to the input memory from the
+// next register, and the descriptor then takes four more stages for peak,
+// period and deadline. Commits from the register block are registered once on
+// entry, in step with the second input register, so a commit still lands
+// between the same two beats as it would unregistered.
 module mcf_ingress #(
     parameter NUM_CHANNELS = 16,
     parameter INPUT_WORDS  = 40960
@@ -22,19 +25,20 @@ module mcf_ingress #(
     input wire [`MCF_TIME_W-1:0] time_now,
 
     // Commit and apply
-    input  wire                            commit_valid,
-    input  wire [      `MCF_CHANNEL_W-1:0] commit_channel,
-    input  wire [          `MCF_CFG_W-1:0] commit_config,
-    input  wire [      `MCF_GRANULE_W-1:0] commit_granules,
-    input  wire                            commit_new_ring,
-    input  wire                            commit_immediate,
-    output wire                            commit_ready,
-    output wire [`MCF_GRANULE_COUNT_W-1:0] free_granules,
-    output wire [        NUM_CHANNELS-1:0] slot_draining,
-    output reg                             apply_valid,
-    output reg  [      `MCF_CHANNEL_W-1:0] apply_channel,
-    output wire [        NUM_CHANNELS-1:0] channel_enable,
-    output wire [        NUM_CHANNELS-1:0] channel_mode,
+    input  wire                                      commit_valid,
+    input  wire [                `MCF_CHANNEL_W-1:0] commit_channel,
+    input  wire [                    `MCF_CFG_W-1:0] commit_config,
+    input  wire [                `MCF_GRANULE_W-1:0] commit_granules,
+    input  wire                                      commit_new_ring,
+    input  wire                                      commit_immediate,
+    output wire                                      commit_ready,
+    output wire [          `MCF_GRANULE_COUNT_W-1:0] free_granules,
+    output wire [                  NUM_CHANNELS-1:0] slot_draining,
+    output reg                                       apply_valid,
+    output reg  [                `MCF_CHANNEL_W-1:0] apply_channel,
+    output wire [                  NUM_CHANNELS-1:0] channel_enable,
+    output wire [                  NUM_CHANNELS-1:0] channel_mode,
+    output wire [NUM_CHANNELS*`MCF_GENERATION_W-1:0] channel_generation,
 
     // Input memory write
     output reg                         memory_write_valid,
@@ -79,7 +83,34 @@ module mcf_ingress #(
   // Ready whenever out of reset
   assign s_axis_tready = rst_n;
 
-  // Input register
+  // Input registers. The time is taken with the transfer, so the extra stage
+  // moves no period or deadline.
+  reg                      in_valid_reg;
+  reg [            CW-1:0] in_channel_reg;
+  reg                      in_start_reg;
+  reg                      in_pilot_reg;
+  reg [               1:0] in_type_reg;
+  reg [`MCF_IN_WORD_W-1:0] in_data_reg;
+  reg [            TW-1:0] in_time_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_axis_tvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_channel_reg <= s_axis_tdest;
+    in_start_reg <= s_axis_tuser[`MCF_IN_USER_START];
+    in_pilot_reg   <= (s_axis_tuser[`MCF_IN_USER_TYPE] == `MCF_TYPE_ACQUISITION) ||
+        (s_axis_tuser[`MCF_IN_USER_TYPE] == `MCF_TYPE_TRACKING);
+    in_type_reg <= s_axis_tuser[`MCF_IN_USER_TYPE];
+    in_data_reg <= s_axis_tdata;
+    in_time_reg <= time_now;
+  end
+
   reg                      a_valid_reg;
   reg [            CW-1:0] a_channel_reg;
   reg                      a_start_reg;
@@ -92,18 +123,42 @@ module mcf_ingress #(
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
     end else begin
-      a_valid_reg <= s_axis_tvalid;
+      a_valid_reg <= in_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    a_channel_reg <= s_axis_tdest;
-    a_start_reg <= s_axis_tuser[`MCF_IN_USER_START];
-    a_pilot_reg   <= (s_axis_tuser[`MCF_IN_USER_TYPE] == `MCF_TYPE_ACQUISITION) ||
-        (s_axis_tuser[`MCF_IN_USER_TYPE] == `MCF_TYPE_TRACKING);
-    a_type_reg <= s_axis_tuser[`MCF_IN_USER_TYPE];
-    a_data_reg <= s_axis_tdata;
-    a_time_reg <= time_now;
+    a_channel_reg <= in_channel_reg;
+    a_start_reg   <= in_start_reg;
+    a_pilot_reg   <= in_pilot_reg;
+    a_type_reg    <= in_type_reg;
+    a_data_reg    <= in_data_reg;
+    a_time_reg    <= in_time_reg;
+  end
+
+  // Commit register. Cutting the commit here keeps the register block's
+  // handshake logic out of the token buckets of all channels.
+  reg                  commit_valid_reg;
+  reg [        CW-1:0] commit_channel_reg;
+  reg [`MCF_CFG_W-1:0] commit_config_reg;
+  reg [        GW-1:0] commit_granules_reg;
+  reg                  commit_new_ring_reg;
+  reg                  commit_immediate_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid_reg <= 1'b0;
+    end else begin
+      commit_valid_reg <= commit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    commit_channel_reg   <= commit_channel;
+    commit_config_reg    <= commit_config;
+    commit_granules_reg  <= commit_granules;
+    commit_new_ring_reg  <= commit_new_ring;
+    commit_immediate_reg <= commit_immediate;
   end
 
   // Channel contexts
@@ -151,17 +206,23 @@ module mcf_ingress #(
   reg [GW-1:0] lookup_granule;
   wire [GW-1:0] lookup_next;
 
-  // Commits wait while a ring is built, and while a pending commit applies in
-  // the framing stage, so that apply_valid never carries two channels at once.
-  wire                            pending_apply_ahead = a_valid_reg && a_start_reg && a_pilot_reg &&
+  // A pilot start mark of an armed channel applies its pending commit in the
+  // cycle it is handled. Commits wait while such a start mark sits in either
+  // input register. In the first one it would be handled together with the
+  // registered commit, so apply_valid would carry two channels. In the second
+  // one it is handled now, and the register block must see its apply before it
+  // loads the settings of another commit. Commits also wait while a ring is built.
+  wire apply_in_first = in_valid_reg && in_start_reg && in_pilot_reg &&
+      ({1'b0, in_channel_reg} < CHANNEL_LIMIT) && channel_armed[in_channel_reg[INDEX_W-1:0]];
+  wire apply_in_second = a_valid_reg && a_start_reg && a_pilot_reg &&
       ({1'b0, a_channel_reg} < CHANNEL_LIMIT) && channel_armed[a_channel_reg[INDEX_W-1:0]];
-  assign commit_ready = !allocator_busy && !pending_apply_ahead;
+  assign commit_ready = !allocator_busy && !commit_valid_reg && !apply_in_first && !apply_in_second;
 
   genvar channel;
   generate
     for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : g_channel
       wire beat_here = a_valid_reg && (a_channel_reg == channel);
-      wire commit_here = commit_valid && (commit_channel == channel);
+      wire commit_here = commit_valid_reg && (commit_channel_reg == channel);
 
       mcf_ingress_channel u_channel (
           .clk              (clk),
@@ -174,10 +235,10 @@ module mcf_ingress #(
           .next_granule     (lookup_next),
           .queue_full       (queue_full[channel]),
           .commit_valid     (commit_here),
-          .commit_config    (commit_config),
-          .commit_granules  (commit_granules),
-          .commit_new_ring  (commit_new_ring),
-          .commit_immediate (commit_immediate),
+          .commit_config    (commit_config_reg),
+          .commit_granules  (commit_granules_reg),
+          .commit_new_ring  (commit_new_ring_reg),
+          .commit_immediate (commit_immediate_reg),
           .commit_head      (reserve_head),
           .build_done_valid (build_done_valid && (build_done_channel == channel)),
           .build_done_slot  (build_done_slot),
@@ -193,6 +254,7 @@ module mcf_ingress #(
           .armed            (channel_armed[channel]),
           .draining         (slot_draining[channel]),
           .apply_now        (channel_apply[channel]),
+          .generation       (channel_generation[channel*`MCF_GENERATION_W+:`MCF_GENERATION_W]),
           .write_granule    (channel_write_granule[channel*GW+:GW]),
           .write_valid      (channel_write_valid[channel]),
           .write_address    (channel_write_address[channel*AW+:AW]),
@@ -259,10 +321,10 @@ module mcf_ingress #(
   ) u_allocator (
       .clk                (clk),
       .rst_n              (rst_n),
-      .reserve_valid      (commit_valid && commit_new_ring),
-      .reserve_granules   (commit_granules),
-      .reserve_channel    (commit_channel),
-      .reserve_slot       (!channel_active_slot[commit_channel[INDEX_W-1:0]]),
+      .reserve_valid      (commit_valid_reg && commit_new_ring_reg),
+      .reserve_granules   (commit_granules_reg),
+      .reserve_channel    (commit_channel_reg),
+      .reserve_slot       (!channel_active_slot[commit_channel_reg[INDEX_W-1:0]]),
       .reserve_head       (reserve_head),
       .busy               (allocator_busy),
       .build_done_valid   (build_done_valid),

@@ -42,7 +42,8 @@ module mcf_ingress_channel (
     output wire active_slot,
     output wire armed,
     output wire draining,
-    output reg  apply_now,
+    output reg apply_now,
+    output wire [`MCF_GENERATION_W-1:0] generation,
 
     // Ring writer
     output wire [   `MCF_GRANULE_W-1:0] write_granule,
@@ -603,6 +604,7 @@ module mcf_ingress_channel (
   assign armed = armed_reg && enable_reg;
   assign draining = (slot_state_reg[0] == SLOT_DRAINING) || (slot_state_reg[1] == SLOT_DRAINING);
   assign write_granule = write_granule_reg;
+  assign generation = generation_reg;
 
   // Completed symbol, taken from the state before this beat's update
   assign post_type = frame_type_reg;

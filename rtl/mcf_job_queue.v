@@ -21,6 +21,7 @@ module mcf_job_queue #(
 
     output wire [      NUM_CHANNELS-1:0] head_valid,
     output wire [NUM_CHANNELS*WIDTH-1:0] head_data,
+    output wire [      NUM_CHANNELS-1:0] queue_occupied,
     output wire [      NUM_CHANNELS-1:0] queue_full
 );
 
@@ -117,6 +118,7 @@ module mcf_job_queue #(
 
       assign head_valid[channel] = head_valid_reg[channel];
       assign head_data[channel*WIDTH+:WIDTH] = head_data_reg[channel];
+      assign queue_occupied[channel] = (count_reg[channel] != {COUNT_W{1'b0}});
       assign queue_full[channel] = (count_reg[channel] == ENTRIES[COUNT_W-1:0]);
     end
   endgenerate

@@ -33,11 +33,13 @@ module mcf_phase_unit #(
     input wire                        estimate_write_valid,
     input wire [  `MCF_CHANNEL_W-1:0] estimate_write_channel,
     input wire [`MCF_FREQUENCY_W-1:0] estimate_write_value,
+    input wire                        estimate_write_raise,
     input wire                        epoch_raise_valid,
     input wire [  `MCF_CHANNEL_W-1:0] epoch_raise_channel,
 
-    // Current frequency of every channel
+    // Current frequency and epoch of every channel
     output wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] channel_frequency,
+    output wire [    NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch,
 
     // Frequency and epoch stamped on the current job, from the second cycle on
     output reg [`MCF_FREQUENCY_W-1:0] stamp_frequency,
@@ -186,7 +188,7 @@ module mcf_phase_unit #(
       always @(posedge clk) begin
         if (!rst_n) begin
           epoch_reg[channel] <= {EW{1'b0}};
-        end else if (hit_estimate || hit_raise) begin
+        end else if ((hit_estimate && estimate_write_raise) || hit_raise) begin
           epoch_reg[channel] <= epoch_reg[channel] + 1'b1;
         end
       end
@@ -202,6 +204,7 @@ module mcf_phase_unit #(
       end
 
       assign channel_frequency[channel*FW+:FW] = frequency_reg[channel];
+      assign channel_epoch[channel*EW+:EW] = epoch_reg[channel];
     end
   endgenerate
 

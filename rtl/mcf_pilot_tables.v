@@ -1,11 +1,12 @@
 `include "mcf_defs.vh"
 
 // Shadow and active pilot tables, 48 positions per channel (32 acquisition, then
-// 16 tracking). The shadow table is kept twice: the primary copy serves host reads
-// and the commit check, and the mirror feeds the copy into the active table at
-// apply, so neither port is shared with the copy. Both shadow copies are split
-// into byte lanes so a partial host write needs no read-modify-write. After reset
-// every table is cleared, one entry per cycle, before any access is taken.
+// 16 tracking), each in one RAM of whole 12-bit entries. The shadow read port is
+// shared by the commit check, the copy into the active table at apply, the
+// read-modify-write of a partial host write and host reads, in that order. The
+// active read port serves the tracking capture first and the acquisition when
+// the capture is idle. After reset both tables are cleared, one entry per
+// cycle, before any access is taken.
 module mcf_pilot_tables #(
     parameter NUM_CHANNELS = 16
 ) (
@@ -39,9 +40,14 @@ module mcf_pilot_tables #(
 
     // Active table, latency 1
     input  wire                          table_read_valid,
+    output wire                          table_read_ready,
     input  wire [    `MCF_CHANNEL_W-1:0] table_read_channel,
     input  wire [`MCF_TABLE_INDEX_W-1:0] table_read_index,
-    output wire [   `MCF_POSITION_W-1:0] table_read_data
+    output wire [   `MCF_POSITION_W-1:0] table_read_data,
+    input  wire                          tracking_read_valid,
+    input  wire [    `MCF_CHANNEL_W-1:0] tracking_read_channel,
+    input  wire [  `MCF_TRK_INDEX_W-1:0] tracking_read_index,
+    output wire [   `MCF_POSITION_W-1:0] tracking_read_data
 );
 
   localparam CW = `MCF_CHANNEL_W;
@@ -55,7 +61,7 @@ module mcf_pilot_tables #(
   localparam integer LAST_ENTRY = DEPTH - 1;
   localparam [ADDRESS_W-1:0] LAST_ADDRESS = LAST_ENTRY[ADDRESS_W-1:0];
   localparam [IW-1:0] LAST_INDEX = ENTRIES - 1;
-  localparam HIGH_W = PW - 8;
+  localparam [IW-1:0] TRACK_BASE = 6'd32;
 
   // Entry address = channel * 48 + index
   function [ADDRESS_W-1:0] entry_address;
@@ -134,7 +140,10 @@ module mcf_pilot_tables #(
     end
   end
 
-  // Copy sequencer, one entry per cycle
+  // Copy sequencer, one entry per cycle in which the check leaves the port free.
+  // The check goes first, because a check has a 64-cycle bound and a copy has
+  // only to finish before the new table is read.
+  wire                 copy_read = copy_active_reg && !scan_valid;
   wire [ADDRESS_W-1:0] copy_address = entry_address(copy_channel_reg, copy_index_reg);
 
   always @(posedge clk) begin
@@ -144,12 +153,12 @@ module mcf_pilot_tables #(
       copy_index_reg   <= {IW{1'b0}};
       copy_write_reg   <= 1'b0;
     end else begin
-      copy_write_reg <= copy_active_reg;
+      copy_write_reg <= copy_read;
       if (queue_pop) begin
         copy_active_reg  <= 1'b1;
         copy_channel_reg <= queue_channel;
         copy_index_reg   <= {IW{1'b0}};
-      end else if (copy_active_reg) begin
+      end else if (copy_read) begin
         copy_index_reg <= copy_index_reg + 1'b1;
         if (copy_index_reg == LAST_INDEX) begin
           copy_active_reg <= 1'b0;
@@ -159,99 +168,106 @@ module mcf_pilot_tables #(
   end
 
   always @(posedge clk) begin
-    copy_write_address_reg <= copy_address;
+    if (copy_read) begin
+      copy_write_address_reg <= copy_address;
+    end
   end
 
   // Host writes wait while a check holds the table or an apply is queued or
   // copied, so the check sees one consistent table and the copy takes the table
   // as it was checked
-  assign host_write_ready = tables_ready && !scan_busy && !apply_valid && !copy_active_reg
+  wire write_allowed = tables_ready && !scan_busy && !apply_valid && !copy_active_reg
       && !queue_valid;
-  assign host_read_ready = tables_ready && !scan_valid;
+
+  // A write of one byte lane first reads the entry, because the RAM has no
+  // write mask. The entry cannot change meanwhile, since only the host writes
+  // the shadow table and it has one write outstanding.
+  wire partial_write = host_write_strobe[0] ^ host_write_strobe[1];
+  reg merge_read_reg;
+  reg merge_ready_reg;
+  reg [PW-1:0] merge_data_reg;
+
+  wire merge_read = host_write_valid && partial_write && !merge_read_reg && !merge_ready_reg
+      && write_allowed;
+
+  assign host_write_ready = write_allowed && (!partial_write || merge_ready_reg);
+  assign host_read_ready  = tables_ready && !scan_valid && !copy_read && !merge_read;
 
   wire host_write_fire = host_write_valid && host_write_ready;
   wire host_read_fire = host_read_valid && host_read_ready;
 
-  // Shadow write port, shared by both copies
-  wire [ADDRESS_W-1:0] shadow_write_address = clear_reg ? clear_address_reg : entry_address(
-      host_write_channel, host_write_index
-  );
-  wire shadow_write_low = clear_reg || (host_write_fire && host_write_strobe[0]);
-  wire shadow_write_high = clear_reg || (host_write_fire && host_write_strobe[1]);
-  wire [7:0] shadow_data_low = clear_reg ? 8'd0 : host_write_data[7:0];
-  wire [HIGH_W-1:0] shadow_data_high = clear_reg ? {HIGH_W{1'b0}} : host_write_data[PW-1:8];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_read_reg  <= 1'b0;
+      merge_ready_reg <= 1'b0;
+    end else begin
+      merge_read_reg <= merge_read;
+      if (host_write_fire || !host_write_valid) begin
+        merge_ready_reg <= 1'b0;
+      end else if (merge_read_reg) begin
+        merge_ready_reg <= 1'b1;
+      end
+    end
+  end
 
-  // Primary read port, the check has priority
-  wire primary_read = scan_valid || host_read_fire;
-  wire [ADDRESS_W-1:0] primary_read_address = scan_valid ? entry_address(
-      scan_channel, scan_index
-  ) : entry_address(
-      host_read_channel, host_read_index
-  );
+  always @(posedge clk) begin
+    if (merge_read_reg) begin
+      merge_data_reg <= shadow_read_data;
+    end
+  end
 
-  wire [7:0] primary_low;
-  wire [HIGH_W-1:0] primary_high;
-  wire [7:0] mirror_low;
-  wire [HIGH_W-1:0] mirror_high;
+  // Shadow table
+  wire [PW-1:0] merged_data = {
+    host_write_strobe[1] ? host_write_data[PW-1:8] : merge_data_reg[PW-1:8],
+    host_write_strobe[0] ? host_write_data[7:0] : merge_data_reg[7:0]
+  };
+  wire shadow_write = clear_reg || (host_write_fire && (|host_write_strobe));
+  wire [ADDRESS_W-1:0] host_write_address = entry_address(host_write_channel, host_write_index);
+  wire [ADDRESS_W-1:0] shadow_write_address = clear_reg ? clear_address_reg : host_write_address;
+  wire [PW-1:0] shadow_write_data = clear_reg ? {PW{1'b0}} : merged_data;
 
-  mcf_ram_1r1w #(
-      .WIDTH(8),
-      .DEPTH(DEPTH)
-  ) u_primary_low (
-      .clk          (clk),
-      .write_enable (shadow_write_low),
-      .write_address(shadow_write_address),
-      .write_data   (shadow_data_low),
-      .read_enable  (primary_read),
-      .read_address (primary_read_address),
-      .read_data    (primary_low)
-  );
-
-  mcf_ram_1r1w #(
-      .WIDTH(HIGH_W),
-      .DEPTH(DEPTH)
-  ) u_primary_high (
-      .clk          (clk),
-      .write_enable (shadow_write_high),
-      .write_address(shadow_write_address),
-      .write_data   (shadow_data_high),
-      .read_enable  (primary_read),
-      .read_address (primary_read_address),
-      .read_data    (primary_high)
-  );
+  reg [ADDRESS_W-1:0] shadow_read_address;
+  always @(*) begin
+    if (scan_valid) begin
+      shadow_read_address = entry_address(scan_channel, scan_index);
+    end else if (copy_read) begin
+      shadow_read_address = copy_address;
+    end else if (merge_read) begin
+      shadow_read_address = host_write_address;
+    end else begin
+      shadow_read_address = entry_address(host_read_channel, host_read_index);
+    end
+  end
 
   mcf_ram_1r1w #(
-      .WIDTH(8),
+      .WIDTH(PW),
       .DEPTH(DEPTH)
-  ) u_mirror_low (
+  ) u_shadow (
       .clk          (clk),
-      .write_enable (shadow_write_low),
+      .write_enable (shadow_write),
       .write_address(shadow_write_address),
-      .write_data   (shadow_data_low),
-      .read_enable  (copy_active_reg),
-      .read_address (copy_address),
-      .read_data    (mirror_low)
+      .write_data   (shadow_write_data),
+      .read_enable  (scan_valid || copy_read || merge_read || host_read_fire),
+      .read_address (shadow_read_address),
+      .read_data    (shadow_read_data)
   );
-
-  mcf_ram_1r1w #(
-      .WIDTH(HIGH_W),
-      .DEPTH(DEPTH)
-  ) u_mirror_high (
-      .clk          (clk),
-      .write_enable (shadow_write_high),
-      .write_address(shadow_write_address),
-      .write_data   (shadow_data_high),
-      .read_enable  (copy_active_reg),
-      .read_address (copy_address),
-      .read_data    (mirror_high)
-  );
-
-  assign shadow_read_data = {primary_high, primary_low};
 
   // Active table
+  wire [IW-1:0] tracking_index = TRACK_BASE | {{(IW - `MCF_TRK_INDEX_W) {1'b0}}, tracking_read_index};
+  wire [ADDRESS_W-1:0] active_read_address = tracking_read_valid ? entry_address(
+      tracking_read_channel, tracking_index
+  ) : entry_address(
+      table_read_channel, table_read_index
+  );
+  wire [PW-1:0] active_read_data;
+
+  assign table_read_ready   = !tracking_read_valid;
+  assign table_read_data    = active_read_data;
+  assign tracking_read_data = active_read_data;
+
   wire active_write = clear_reg || copy_write_reg;
   wire [ADDRESS_W-1:0] active_write_address = clear_reg ? clear_address_reg : copy_write_address_reg;
-  wire [PW-1:0] active_write_data = clear_reg ? {PW{1'b0}} : {mirror_high, mirror_low};
+  wire [PW-1:0] active_write_data = clear_reg ? {PW{1'b0}} : shadow_read_data;
 
   mcf_ram_1r1w #(
       .WIDTH(PW),
@@ -261,9 +277,9 @@ module mcf_pilot_tables #(
       .write_enable (active_write),
       .write_address(active_write_address),
       .write_data   (active_write_data),
-      .read_enable  (table_read_valid),
-      .read_address (entry_address(table_read_channel, table_read_index)),
-      .read_data    (table_read_data)
+      .read_enable  (table_read_valid || tracking_read_valid),
+      .read_address (active_read_address),
+      .read_data    (active_read_data)
   );
 
 endmodule

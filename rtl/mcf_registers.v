@@ -63,14 +63,22 @@ module mcf_registers #(
     output reg                                   credit_load_valid,
     output reg  [            `MCF_CHANNEL_W-1:0] credit_load_channel,
     output reg  [             `MCF_CREDIT_W-1:0] credit_load_value,
+    output reg                                   credit_add_valid,
+    output reg  [            `MCF_CHANNEL_W-1:0] credit_add_channel,
+    output reg  [         `MCF_CREDIT_ADD_W-1:0] credit_add_value,
     input  wire [NUM_CHANNELS*`MCF_CREDIT_W-1:0] credit_count,
     output wire [                          15:0] reserve_timeout,
 
     // Pilot tables and settings for acquisition and tracking
     input  wire                                   table_read_valid,
+    output wire                                   table_read_ready,
     input  wire [             `MCF_CHANNEL_W-1:0] table_read_channel,
     input  wire [         `MCF_TABLE_INDEX_W-1:0] table_read_index,
     output wire [            `MCF_POSITION_W-1:0] table_read_data,
+    input  wire                                   tracking_table_read_valid,
+    input  wire [             `MCF_CHANNEL_W-1:0] tracking_table_read_channel,
+    input  wire [           `MCF_TRK_INDEX_W-1:0] tracking_table_read_index,
+    output wire [            `MCF_POSITION_W-1:0] tracking_table_read_data,
     output wire [NUM_CHANNELS*`MCF_ACQ_CFG_W-1:0] acquisition_config,
     output wire [NUM_CHANNELS*`MCF_TRK_CFG_W-1:0] tracking_config,
     input  wire                                   result_write_valid,
@@ -80,6 +88,11 @@ module mcf_registers #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        `MCF_RESULT_INDEX_W-1:0] result_write_index,
     input  wire [                           31:0] result_write_value,
+    input  wire                                   error_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             `MCF_CHANNEL_W-1:0] error_write_channel,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                           31:0] error_write_value,
 
     // Events and performance
     input wire [               `MCF_COUNTERS-1:0] event_valid,
@@ -90,15 +103,14 @@ module mcf_registers #(
 
   localparam CW = `MCF_CHANNEL_W;
   localparam GW = `MCF_GRANULE_W;
-  localparam RESULT_DEPTH = NUM_CHANNELS * 8;
   localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
-  localparam RESULT_ADDRESS_W = INDEX_W + `MCF_RESULT_INDEX_W;
+  localparam ACQ_RESULT_ADDRESS_W = INDEX_W + 1;
   localparam [31:0] ID_VALUE = 32'h4D434601;
   localparam integer GRANULE_TOTAL = INPUT_WORDS / `MCF_GRANULE_WORDS;
   localparam [9:0] TOTAL_GRANULES = GRANULE_TOTAL[9:0];
   localparam [7:0] CHANNEL_COUNT = NUM_CHANNELS[7:0];
   localparam [3:0] RETENTION_COUNT = NUM_RETENTION[3:0];
-  localparam [15:0] RESERVE_TIMEOUT_RESET = 16'h1000;
+  localparam [15:0] RESERVE_TIMEOUT_RESET = 16'd4;
 
   // Address blocks, address[15:12]
   localparam [3:0] BLOCK_GLOBAL = 4'd0;
@@ -121,7 +133,7 @@ module mcf_registers #(
   localparam [5:0] WORD_COMMIT = 6'd10;
   localparam [5:0] WORD_NCO_FREQUENCY = 6'd12;
   localparam [5:0] WORD_CREDIT = 6'd14;
-  localparam [5:0] WORD_LAST_SETTING = 6'd19;
+  localparam [5:0] WORD_CREDIT_ADD = 6'd20;
   localparam [5:0] WORD_RESULT = 6'd24;
   localparam [5:0] WORD_COUNTER = 6'd32;
   localparam [5:0] WORD_LAST_COUNTER = WORD_COUNTER + `MCF_COUNTERS - 1;
@@ -203,20 +215,22 @@ module mcf_registers #(
   wire write_global = (write_block == BLOCK_GLOBAL) && (write_address[11:8] == 4'd0)
       && (write_word <= WORD_PERF_BUSY);
   wire write_channel_block = (write_block == BLOCK_CHANNEL) && write_channel_valid
-      && ((write_word <= WORD_LAST_SETTING)
+      && ((write_word <= WORD_CREDIT_ADD)
       || ((write_word >= WORD_RESULT) && (write_word <= WORD_LAST_COUNTER)));
-  // A channel's shadow table is locked while its accepted commit waits to be applied,
-  // because the apply copies the table as it is then and the check has already run.
-  // The lock ends in the apply cycle itself, where the table write port holds the
-  // write until the copy is done, so an immediate commit never answers SLVERR.
+  // A channel's shadow table is locked while its accepted commit waits for a
+  // pilot start mark, because the apply copies the table as it is then and the
+  // check has already run. An immediate commit never locks it. The lock ends in
+  // the apply cycle itself, where the table write port holds the write until
+  // the copy is done.
   wire [NUM_CHANNELS-1:0] awaiting_apply;
+  wire [NUM_CHANNELS-1:0] table_locked;
   wire [NUM_CHANNELS-1:0] table_locked_match;
   genvar lock_channel;
   generate
     for (
         lock_channel = 0; lock_channel < NUM_CHANNELS; lock_channel = lock_channel + 1
     ) begin : g_table_lock
-      assign table_locked_match[lock_channel] = awaiting_apply[lock_channel]
+      assign table_locked_match[lock_channel] = table_locked[lock_channel]
           && !(apply_valid && ({4'd0, apply_channel} == lock_channel[7:0]))
           && ({4'd0, write_channel} == lock_channel[7:0]);
     end
@@ -245,13 +259,13 @@ module mcf_registers #(
   wire read_result = (read_block == BLOCK_CHANNEL) && read_channel_valid
       && (read_word >= WORD_RESULT) && (read_word < WORD_COUNTER);
   wire read_channel_block = (read_block == BLOCK_CHANNEL) && read_channel_valid
-      && ((read_word <= WORD_LAST_SETTING)
+      && ((read_word <= WORD_CREDIT_ADD)
       || ((read_word >= WORD_COUNTER) && (read_word <= WORD_LAST_COUNTER)));
   wire read_table = (read_block == BLOCK_TABLE) && read_channel_valid
       && (read_word <= WORD_LAST_TABLE);
 
-  wire table_read_ready;
-  assign read_ready = !read_table || table_read_ready;
+  wire host_table_read_ready;
+  assign read_ready = !read_table || host_table_read_ready;
   wire read_fire = read_valid && read_ready;
 
   // Global registers
@@ -419,6 +433,7 @@ module mcf_registers #(
           .commit_acquisition(commit_acquisition),
           .commit_tracking   (commit_tracking),
           .commit_granules   (commit_granules),
+          .commit_immediate  (commit_immediate),
           .verdict_valid     (verdict_valid && (verdict_channel == CHANNEL_ID)),
           .verdict_accepted  (verdict_accepted),
           .verdict_reason    (verdict_reason),
@@ -442,6 +457,7 @@ module mcf_registers #(
           .acquisition_config(acquisition_config[channel*`MCF_ACQ_CFG_W+:`MCF_ACQ_CFG_W]),
           .tracking_config   (tracking_config[channel*`MCF_TRK_CFG_W+:`MCF_TRK_CFG_W]),
           .awaiting_apply    (awaiting_apply[channel]),
+          .table_locked      (table_locked[channel]),
           .effective_rate    (effective_rate[channel*16+:16]),
           .epoch_condition   (epoch_condition[channel]),
           .nco_frequency     (nco_frequency[channel*`MCF_FREQUENCY_W+:`MCF_FREQUENCY_W])
@@ -482,15 +498,23 @@ module mcf_registers #(
   // Side effects toward other units
   wire [31:0] nco_selected = nco_frequency[write_channel*`MCF_FREQUENCY_W+:`MCF_FREQUENCY_W];
 
+  // A CREDIT_ADD lane that is not written counts as zero
+  wire credit_add_write = channel_write && (write_word == WORD_CREDIT_ADD)
+      && (write_strobe[0] || write_strobe[1]);
+  wire [`MCF_CREDIT_ADD_W-1:0] credit_add_written = write_data[`MCF_CREDIT_ADD_W-1:0]
+      & lane_mask[`MCF_CREDIT_ADD_W-1:0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       frequency_write_valid <= 1'b0;
       credit_load_valid     <= 1'b0;
+      credit_add_valid      <= 1'b0;
       epoch_raise_valid     <= 1'b0;
       irq_reg               <= 1'b0;
     end else begin
       frequency_write_valid <= channel_write && (write_word == WORD_NCO_FREQUENCY);
       credit_load_valid     <= channel_write && (write_word == WORD_CREDIT) && write_strobe[0];
+      credit_add_valid      <= credit_add_write;
       epoch_raise_valid     <= apply_valid && epoch_condition[apply_channel[INDEX_W-1:0]];
       irq_reg               <= |irq_status;
     end
@@ -501,6 +525,8 @@ module mcf_registers #(
     frequency_write_value   <= (nco_selected & ~lane_mask) | (write_data & lane_mask);
     credit_load_channel     <= write_channel;
     credit_load_value       <= write_data[`MCF_CREDIT_W-1:0];
+    credit_add_channel      <= write_channel;
+    credit_add_value        <= credit_add_written;
     epoch_raise_channel     <= apply_channel;
   end
 
@@ -512,67 +538,114 @@ module mcf_registers #(
   mcf_pilot_tables #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_pilot_tables (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tables_ready      (tables_ready),
-      .host_write_valid  (write_valid && write_table),
-      .host_write_ready  (table_write_ready),
-      .host_write_channel(write_channel),
-      .host_write_index  (write_word),
-      .host_write_data   (write_data[`MCF_POSITION_W-1:0]),
-      .host_write_strobe (write_strobe[1:0]),
-      .host_read_valid   (host_table_read),
-      .host_read_ready   (table_read_ready),
-      .host_read_channel (read_channel),
-      .host_read_index   (read_word),
-      .scan_valid        (scan_valid),
-      .scan_channel      (scan_channel),
-      .scan_index        (scan_index),
-      .scan_busy         (scan_busy),
-      .shadow_read_data  (shadow_read_data),
-      .apply_valid       (apply_valid),
-      .apply_channel     (apply_channel),
-      .table_read_valid  (table_read_valid),
-      .table_read_channel(table_read_channel),
-      .table_read_index  (table_read_index),
-      .table_read_data   (table_read_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tables_ready         (tables_ready),
+      .host_write_valid     (write_valid && write_table),
+      .host_write_ready     (table_write_ready),
+      .host_write_channel   (write_channel),
+      .host_write_index     (write_word),
+      .host_write_data      (write_data[`MCF_POSITION_W-1:0]),
+      .host_write_strobe    (write_strobe[1:0]),
+      .host_read_valid      (host_table_read),
+      .host_read_ready      (host_table_read_ready),
+      .host_read_channel    (read_channel),
+      .host_read_index      (read_word),
+      .scan_valid           (scan_valid),
+      .scan_channel         (scan_channel),
+      .scan_index           (scan_index),
+      .scan_busy            (scan_busy),
+      .shadow_read_data     (shadow_read_data),
+      .apply_valid          (apply_valid),
+      .apply_channel        (apply_channel),
+      .table_read_valid     (table_read_valid),
+      .table_read_ready     (table_read_ready),
+      .table_read_channel   (table_read_channel),
+      .table_read_index     (table_read_index),
+      .table_read_data      (table_read_data),
+      .tracking_read_valid  (tracking_table_read_valid),
+      .tracking_read_channel(tracking_table_read_channel),
+      .tracking_read_index  (tracking_table_read_index),
+      .tracking_read_data   (tracking_table_read_data)
   );
 
-  // Results, with a written flag per entry so they read 0 after reset
-  reg [RESULT_DEPTH-1:0] result_written_reg;
-  wire [31:0] result_read_data;
-  wire [RESULT_ADDRESS_W-1:0] result_read_address = {read_channel[INDEX_W-1:0], read_word[2:0]};
-  wire [RESULT_ADDRESS_W-1:0] result_write_address = {
-    result_write_channel[INDEX_W-1:0], result_write_index
+  // Results. RESULT 0 and 1 come from the acquisition and RESULT 2 from the
+  // tracking loop, each through its own RAM so both can write in one cycle.
+  // A written flag per entry makes them read 0 after reset.
+  wire acquisition_result_write = result_write_valid && (result_write_index[2:1] == 2'd0);
+  wire [ACQ_RESULT_ADDRESS_W-1:0] acquisition_result_write_address = {
+    result_write_channel[INDEX_W-1:0], result_write_index[0]
   };
+  wire [ACQ_RESULT_ADDRESS_W-1:0] acquisition_result_read_address = {
+    read_channel[INDEX_W-1:0], read_word[0]
+  };
+  wire result_capture = read_fire && read_result;
+
+  reg [2*NUM_CHANNELS-1:0] acquisition_written_reg;
+  reg [NUM_CHANNELS-1:0] error_written_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      result_written_reg <= {RESULT_DEPTH{1'b0}};
-    end else if (result_write_valid) begin
-      result_written_reg[result_write_address] <= 1'b1;
+      acquisition_written_reg <= {(2 * NUM_CHANNELS) {1'b0}};
+      error_written_reg       <= {NUM_CHANNELS{1'b0}};
+    end else begin
+      if (acquisition_result_write) begin
+        acquisition_written_reg[acquisition_result_write_address] <= 1'b1;
+      end
+      if (error_write_valid) begin
+        error_written_reg[error_write_channel[INDEX_W-1:0]] <= 1'b1;
+      end
     end
   end
 
+  wire [31:0] acquisition_result_data;
+  wire [31:0] error_result_data;
+
   mcf_ram_1r1w #(
       .WIDTH    (32),
-      .DEPTH    (RESULT_DEPTH),
-      .ADDRESS_W(RESULT_ADDRESS_W)
-  ) u_results (
+      .DEPTH    (2 * NUM_CHANNELS),
+      .ADDRESS_W(ACQ_RESULT_ADDRESS_W)
+  ) u_acquisition_results (
       .clk          (clk),
-      .write_enable (result_write_valid),
-      .write_address(result_write_address),
+      .write_enable (acquisition_result_write),
+      .write_address(acquisition_result_write_address),
       .write_data   (result_write_value),
-      .read_enable  (read_fire && read_result),
-      .read_address (result_read_address),
-      .read_data    (result_read_data)
+      .read_enable  (result_capture),
+      .read_address (acquisition_result_read_address),
+      .read_data    (acquisition_result_data)
   );
+
+  mcf_ram_1r1w #(
+      .WIDTH    (32),
+      .DEPTH    (NUM_CHANNELS),
+      .ADDRESS_W(INDEX_W)
+  ) u_error_results (
+      .clk          (clk),
+      .write_enable (error_write_valid),
+      .write_address(error_write_channel[INDEX_W-1:0]),
+      .write_data   (error_write_value),
+      .read_enable  (result_capture),
+      .read_address (read_channel[INDEX_W-1:0]),
+      .read_data    (error_result_data)
+  );
+
+  // Which result the read selects, and whether it was ever written
+  reg [1:0] result_select;
+  always @(*) begin
+    result_select = 2'd0;
+    case (read_word[2:0])
+      3'd0: result_select = {1'b0, acquisition_written_reg[acquisition_result_read_address]};
+      3'd1: result_select = {1'b0, acquisition_written_reg[acquisition_result_read_address]};
+      3'd2: result_select = {error_written_reg[read_channel[INDEX_W-1:0]], 1'b0};
+      default: result_select = 2'd0;
+    endcase
+  end
 
   // First read level: global word and the source of the second level
   reg [  31:0] global_read_reg;
   reg [   2:0] read_source_reg;
   reg [CW-1:0] read_channel_reg;
-  reg          result_written_sample_reg;
+  reg [   1:0] result_select_reg;
   reg          read_stage_reg;
 
   reg [  31:0] global_select;
@@ -616,10 +689,10 @@ module mcf_registers #(
 
   always @(posedge clk) begin
     if (read_fire) begin
-      global_read_reg           <= global_select;
-      read_source_reg           <= read_source;
-      read_channel_reg          <= read_channel;
-      result_written_sample_reg <= result_written_reg[result_read_address];
+      global_read_reg   <= global_select;
+      read_source_reg   <= read_source;
+      read_channel_reg  <= read_channel;
+      result_select_reg <= result_select;
     end
   end
 
@@ -632,7 +705,15 @@ module mcf_registers #(
     case (read_source_reg)
       SOURCE_GLOBAL:  read_response_data = global_read_reg;
       SOURCE_CHANNEL: read_response_data = channel_selected;
-      SOURCE_RESULT:  read_response_data = result_written_sample_reg ? result_read_data : 32'd0;
+      SOURCE_RESULT: begin
+        if (result_select_reg[0]) begin
+          read_response_data = acquisition_result_data;
+        end else if (result_select_reg[1]) begin
+          read_response_data = error_result_data;
+        end else begin
+          read_response_data = 32'd0;
+        end
+      end
       SOURCE_TABLE:   read_response_data = {{(32 - `MCF_POSITION_W) {1'b0}}, shadow_read_data};
       default:        read_response_data = 32'd0;
     endcase

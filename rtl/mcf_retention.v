@@ -6,8 +6,9 @@
 // word's index, and an analysis job writes its bins back, the even pass above
 // N/2 and the odd pass over the samples from word 0. A write lands only on a
 // buffer that its job's channel owns. Each buffer has one read port, which the
-// feeder takes first. A search read that meets a feeder read on one buffer in
-// the same cycle returns the feeder's word.
+// feeder takes first, then the search, then the estimate gather. A read that
+// loses on one buffer in the same cycle returns the winner's word, which the
+// scheduler and the acquisition controller never let happen.
 // NUM_CHANNELS is used by the bound checker only
 /* verilator lint_off UNUSEDPARAM */
 module mcf_retention #(
@@ -47,6 +48,12 @@ module mcf_retention #(
     input  wire [`MCF_RETENTION_ADDR_W-1:0] search_read_address,
     output wire [          `MCF_PAIR_W-1:0] search_read_data,
 
+    // Estimate gather read port
+    input  wire                             estimate_read_valid,
+    input  wire [  `MCF_RETENTION_ID_W-1:0] estimate_read_buffer,
+    input  wire [`MCF_RETENTION_ADDR_W-1:0] estimate_read_address,
+    output wire [          `MCF_PAIR_W-1:0] estimate_read_data,
+
     // Ownership from the scheduler
     input wire [               NUM_RETENTION-1:0] retention_owned,
     input wire [NUM_RETENTION*`MCF_CHANNEL_W-1:0] retention_owner
@@ -85,6 +92,8 @@ module mcf_retention #(
           owner == result_channel;
       wire feeder_hit = read_valid && read_buffer == buffer;
       wire search_hit = search_read_valid && search_read_buffer == buffer;
+      wire estimate_hit = estimate_read_valid && estimate_read_buffer == buffer;
+      wire [AW-1:0] other_address = search_hit ? search_read_address : estimate_read_address;
 
       // Analysis writes win a same-cycle meeting with a copy, which never
       // happens while ownership holds
@@ -96,8 +105,8 @@ module mcf_retention #(
           .write_enable (copy_hit || result_hit),
           .write_address(result_hit ? result_address : rotated_index),
           .write_data   (result_hit ? result_data : copy_data),
-          .read_enable  (feeder_hit || search_hit),
-          .read_address (feeder_hit ? read_address : search_read_address),
+          .read_enable  (feeder_hit || search_hit || estimate_hit),
+          .read_address (feeder_hit ? read_address : other_address),
           .read_data    (buffer_read_data[buffer])
       );
     end
@@ -106,11 +115,13 @@ module mcf_retention #(
   // Read data select
   reg [BW-1:0] read_buffer_reg;
   reg [BW-1:0] search_buffer_reg;
+  reg [BW-1:0] estimate_buffer_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_buffer_reg   <= {BW{1'b0}};
-      search_buffer_reg <= {BW{1'b0}};
+      read_buffer_reg     <= {BW{1'b0}};
+      search_buffer_reg   <= {BW{1'b0}};
+      estimate_buffer_reg <= {BW{1'b0}};
     end else begin
       if (read_valid) begin
         read_buffer_reg <= read_buffer;
@@ -118,16 +129,21 @@ module mcf_retention #(
       if (search_read_valid) begin
         search_buffer_reg <= search_read_buffer;
       end
+      if (estimate_read_valid) begin
+        estimate_buffer_reg <= estimate_read_buffer;
+      end
     end
   end
 
   reg [PW-1:0] read_select;
   reg [PW-1:0] search_select;
+  reg [PW-1:0] estimate_select;
   integer select_index;
 
   always @(*) begin
-    read_select   = {PW{1'b0}};
-    search_select = {PW{1'b0}};
+    read_select     = {PW{1'b0}};
+    search_select   = {PW{1'b0}};
+    estimate_select = {PW{1'b0}};
     for (select_index = 0; select_index < NUM_RETENTION; select_index = select_index + 1) begin
       if (read_buffer_reg == select_index[BW-1:0]) begin
         read_select = buffer_read_data[select_index];
@@ -135,10 +151,14 @@ module mcf_retention #(
       if (search_buffer_reg == select_index[BW-1:0]) begin
         search_select = buffer_read_data[select_index];
       end
+      if (estimate_buffer_reg == select_index[BW-1:0]) begin
+        estimate_select = buffer_read_data[select_index];
+      end
     end
   end
 
   assign read_data = read_select;
   assign search_read_data = search_select;
+  assign estimate_read_data = estimate_select;
 
 endmodule

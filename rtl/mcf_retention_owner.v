@@ -4,7 +4,8 @@
 // An acquisition pilot of an acquiring channel is granted a buffer at
 // dispatch, either the one reserved for it or the lowest free one. A channel
 // that finds none is skipped and queues by age, and the next freed buffer is
-// reserved for the oldest queued channel until it takes it or times out. An
+// reserved for the oldest queued channel. The reservation is dropped as soon
+// as the holder can't use it or has let its own symbol periods run out. An
 // abort cancels the pending analysis but keeps the buffer owned until no job
 // of it is in flight and the estimator has let go of it.
 module mcf_retention_owner #(
@@ -16,6 +17,12 @@ module mcf_retention_owner #(
 
     input wire [`MCF_TIME_W-1:0] time_now,
     input wire [           15:0] reserve_timeout,
+
+    // Accepted symbols and channels held up by a pilot without credit
+    input wire                      symbol_valid,
+    input wire [`MCF_CHANNEL_W-1:0] symbol_channel,
+    input wire [ `MCF_PERIOD_W-1:0] symbol_period,
+    input wire [  NUM_CHANNELS-1:0] pilot_waiting,
 
     // Grant at dispatch of an acquisition pilot
     input  wire                           grant_request_valid,
@@ -52,6 +59,7 @@ module mcf_retention_owner #(
     // Ownership
     output wire [               NUM_RETENTION-1:0] retention_owned,
     output wire [NUM_RETENTION*`MCF_CHANNEL_W-1:0] retention_owner,
+    output wire [               NUM_RETENTION-1:0] retention_aborted,
 
     // Events
     output wire                           analysis_done_valid,
@@ -67,6 +75,7 @@ module mcf_retention_owner #(
   localparam CW = `MCF_CHANNEL_W;
   localparam BW = `MCF_RETENTION_ID_W;
   localparam TW = `MCF_TIME_W;
+  localparam PW = `MCF_PERIOD_W;
   localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
   localparam BUFFER_INDEX_W = (NUM_RETENTION <= 2) ? 1 : $clog2(NUM_RETENTION);
 
@@ -85,7 +94,8 @@ module mcf_retention_owner #(
   reg [NUM_RETENTION-1:0] pass_reg;
   reg [TW-1:0] deadline_reg[0:NUM_RETENTION-1];
   reg [15:0] age_reg[0:NUM_RETENTION-1];
-  reg [9:0] prescale_reg;
+  reg [PW-1:0] elapsed_reg[0:NUM_RETENTION-1];
+  reg [PW-1:0] period_reg[0:NUM_CHANNELS-1];
 
   // Skip queue as membership bits and an age matrix, older_reg[i*N+j] = i joined before j
   reg [NUM_CHANNELS-1:0] member_reg;
@@ -100,7 +110,6 @@ module mcf_retention_owner #(
   reg aborted_valid_reg;
   reg [CW-1:0] aborted_channel_reg;
 
-  wire tick = &prescale_reg;
   wire [NUM_CHANNELS-1:0] live_member = member_reg & channel_acquiring & channel_enable;
 
   // Buffer status
@@ -108,6 +117,7 @@ module mcf_retention_owner #(
   reg [NUM_RETENTION-1:0] free;
   reg [NUM_RETENTION-1:0] owned_by_requester;
   reg [NUM_RETENTION-1:0] reserved_for_requester;
+  reg [NUM_RETENTION-1:0] abort_now;
   reg [NUM_RETENTION-1:0] abort_hit;
   reg [NUM_RETENTION-1:0] reserve_cancel;
   integer buffer;
@@ -119,11 +129,15 @@ module mcf_retention_owner #(
       owned_by_requester[buffer] = owned[buffer] && (owner_reg[buffer] == grant_request_channel);
       reserved_for_requester[buffer] = (state_reg[buffer] == STATE_RESERVED) &&
           (owner_reg[buffer] == grant_request_channel);
-      abort_hit[buffer] = owned[buffer] && !aborted_reg[buffer] &&
+      abort_now[buffer] = owned[buffer] &&
           ((apply_valid && (apply_channel == owner_reg[buffer])) ||
            !channel_enable[owner_reg[buffer][INDEX_W-1:0]]);
+      abort_hit[buffer] = abort_now[buffer] && !aborted_reg[buffer];
       reserve_cancel[buffer] = (state_reg[buffer] == STATE_RESERVED) &&
-          (!channel_enable[owner_reg[buffer][INDEX_W-1:0]] || !channel_acquiring[owner_reg[buffer][INDEX_W-1:0]] ||
+          (!channel_enable[owner_reg[buffer][INDEX_W-1:0]] ||
+           !channel_acquiring[owner_reg[buffer][INDEX_W-1:0]] ||
+           (apply_valid && (apply_channel == owner_reg[buffer])) ||
+           pilot_waiting[owner_reg[buffer][INDEX_W-1:0]] ||
            (age_reg[buffer] >= reserve_timeout));
     end
   end
@@ -206,13 +220,21 @@ module mcf_retention_owner #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prescale_reg <= 10'd0;
-    end else begin
-      prescale_reg <= prescale_reg + 1'b1;
+  // Period of each channel's latest accepted symbol
+  genvar period_channel;
+  generate
+    for (
+        period_channel = 0; period_channel < NUM_CHANNELS; period_channel = period_channel + 1
+    ) begin : g_period
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          period_reg[period_channel] <= {PW{1'b0}};
+        end else if (symbol_valid && (symbol_channel == period_channel)) begin
+          period_reg[period_channel] <= symbol_period;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Buffer state machines
   genvar index;
@@ -226,6 +248,8 @@ module mcf_retention_owner #(
       wire odd = odd_request_valid && (odd_request_buffer == index);
       wire released = buffer_release_valid && (buffer_release_buffer == index);
       wire drained = aborted_reg[index] && !estimator_busy[index];
+      wire [PW-1:0] holder_period = period_reg[owner_reg[index][INDEX_W-1:0]];
+      wire period_end = ({1'b0, elapsed_reg[index]} + 1'b1) >= {1'b0, holder_period};
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -234,6 +258,7 @@ module mcf_retention_owner #(
           aborted_reg[index] <= 1'b0;
           pass_reg[index]    <= `MCF_PASS_EVEN;
           age_reg[index]     <= 16'd0;
+          elapsed_reg[index] <= {PW{1'b0}};
         end else begin
           if (abort_hit[index]) begin
             aborted_reg[index] <= 1'b1;
@@ -245,9 +270,10 @@ module mcf_retention_owner #(
                 owner_reg[index]   <= grant_request_channel;
                 aborted_reg[index] <= 1'b0;
               end else if (reserved) begin
-                state_reg[index] <= STATE_RESERVED;
-                owner_reg[index] <= reserve_channel;
-                age_reg[index]   <= 16'd0;
+                state_reg[index]   <= STATE_RESERVED;
+                owner_reg[index]   <= reserve_channel;
+                age_reg[index]     <= 16'd0;
+                elapsed_reg[index] <= {PW{1'b0}};
               end
             end
             STATE_RESERVED: begin
@@ -256,8 +282,13 @@ module mcf_retention_owner #(
                 aborted_reg[index] <= 1'b0;
               end else if (reserve_cancel[index]) begin
                 state_reg[index] <= STATE_FREE;
-              end else if (tick && (age_reg[index] != 16'hFFFF)) begin
-                age_reg[index] <= age_reg[index] + 1'b1;
+              end else if (period_end) begin
+                elapsed_reg[index] <= {PW{1'b0}};
+                if (age_reg[index] != 16'hFFFF) begin
+                  age_reg[index] <= age_reg[index] + 1'b1;
+                end
+              end else begin
+                elapsed_reg[index] <= elapsed_reg[index] + 1'b1;
               end
             end
             STATE_COPY: begin
@@ -305,6 +336,7 @@ module mcf_retention_owner #(
       assign pending_deadline[index*TW+:TW] = deadline_reg[index];
       assign retention_owned[index] = owned[index];
       assign retention_owner[index*CW+:CW] = owner_reg[index];
+      assign retention_aborted[index] = owned[index] && (aborted_reg[index] || abort_now[index]);
     end
   endgenerate
 

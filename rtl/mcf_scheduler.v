@@ -1,11 +1,12 @@
 `include "mcf_defs.vh"
 
 // Scheduler: picks the next FFT job by earliest deadline and feeds it.
-// Candidates are the head record of every channel queue and the pending
-// analysis pass of every retention buffer. A record needs a credit and room
-// in the reorder store, and dispatch takes both. The comparison tree runs
-// all the time, and the winner is committed a few cycles before the current
-// job's last word, so the next job follows with no gap.
+// Candidates are each channel's head record, which needs a credit and room in
+// the reorder store, and each retention buffer's pending analysis pass.
+// Records that arrived while their channel had no credit are held back by a
+// per-channel floor once the credits return. The comparison tree runs all the
+// time, and the winner is committed a few cycles before the current job's
+// last word, so the next job follows with no gap.
 module mcf_scheduler #(
     parameter NUM_CHANNELS  = 16,
     parameter INPUT_WORDS   = 40960,
@@ -33,6 +34,9 @@ module mcf_scheduler #(
     input  wire                                  credit_load_valid,
     input  wire [            `MCF_CHANNEL_W-1:0] credit_load_channel,
     input  wire [             `MCF_CREDIT_W-1:0] credit_load_value,
+    input  wire                                  credit_add_valid,
+    input  wire [            `MCF_CHANNEL_W-1:0] credit_add_channel,
+    input  wire [         `MCF_CREDIT_ADD_W-1:0] credit_add_value,
     output wire [NUM_CHANNELS*`MCF_CREDIT_W-1:0] credit_count,
 
     // Channel state
@@ -93,6 +97,7 @@ module mcf_scheduler #(
     // Ownership
     output wire [               NUM_RETENTION-1:0] retention_owned,
     output wire [NUM_RETENTION*`MCF_CHANNEL_W-1:0] retention_owner,
+    output wire [               NUM_RETENTION-1:0] retention_aborted,
 
     // Events and performance
     output wire                      credit_overflow_valid,
@@ -110,6 +115,9 @@ module mcf_scheduler #(
   localparam DW = `MCF_DESC_W;
   localparam JW = `MCF_JOB_W;
   localparam KW = `MCF_CREDIT_W;
+  localparam AW = `MCF_CREDIT_ADD_W;
+  localparam EW = DW + 1;
+  localparam SUM_W = KW + 3;
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = (CANDIDATES <= 2) ? 1 : $clog2(CANDIDATES);
   localparam INDEX_W = LEVELS;
@@ -135,30 +143,34 @@ module mcf_scheduler #(
 
   assign time_now = time_reg;
 
-  // Descriptor queues
+  // Descriptor queues, each entry with a backlog flag above the descriptor
   wire [NUM_CHANNELS-1:0] head_valid;
-  wire [NUM_CHANNELS*DW-1:0] head_data;
+  wire [NUM_CHANNELS*EW-1:0] head_data;
+  wire [NUM_CHANNELS-1:0] queue_occupied;
+  wire [NUM_CHANNELS-1:0] credit_available;
   wire [CW-1:0] symbol_channel = symbol_descriptor[`MCF_DESC_CHANNEL];
   wire                        push_valid = symbol_valid &&
       ({1'b0, symbol_channel} < NUM_CHANNELS[CW:0]) &&
                                            !queue_full[symbol_channel[CHANNEL_INDEX_W-1:0]];
+  wire push_flag = !credit_available[symbol_channel[CHANNEL_INDEX_W-1:0]];
   wire commit_record;
   wire [CW-1:0] commit_channel;
 
   mcf_job_queue #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .WIDTH       (DW)
+      .WIDTH       (EW)
   ) u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (push_valid),
-      .push_channel(symbol_channel),
-      .push_data   (symbol_descriptor),
-      .pop_valid   (commit_record),
-      .pop_channel (commit_channel),
-      .head_valid  (head_valid),
-      .head_data   (head_data),
-      .queue_full  (queue_full)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (push_valid),
+      .push_channel  (symbol_channel),
+      .push_data     ({push_flag, symbol_descriptor}),
+      .pop_valid     (commit_record),
+      .pop_channel   (commit_channel),
+      .head_valid    (head_valid),
+      .head_data     (head_data),
+      .queue_occupied(queue_occupied),
+      .queue_full    (queue_full)
   );
 
   // Reorder space
@@ -212,8 +224,23 @@ module mcf_scheduler #(
   assign credit_overflow_valid   = overflow_valid_reg;
   assign credit_overflow_channel = overflow_channel_reg;
 
+  // Count limited to 0..255
+  function [KW-1:0] limit;
+    input [SUM_W-1:0] sum;
+    begin
+      if (sum[SUM_W-1]) begin
+        limit = {KW{1'b0}};
+      end else if (sum[SUM_W-2:KW] != {(SUM_W - 1 - KW) {1'b0}}) begin
+        limit = {KW{1'b1}};
+      end else begin
+        limit = sum[KW-1:0];
+      end
+    end
+  endfunction
+
   // Deadline floors, effective deadlines and candidate leaves
-  reg  [    NUM_CHANNELS-1:0] starved_reg;
+  reg  [    NUM_CHANNELS-1:0] floor_pending_reg;
+  reg  [    NUM_CHANNELS-1:0] head_seen_reg;
   reg  [    NUM_CHANNELS-1:0] floor_valid_reg;
   reg  [              TW-1:0] floor_reg                [0:NUM_CHANNELS-1];
   reg  [                15:0] head_expiry_reg          [0:NUM_CHANNELS-1];
@@ -223,8 +250,8 @@ module mcf_scheduler #(
   reg  [              CW-1:0] sweep_reg;
   reg  [      CANDIDATES-1:0] leaf_valid_reg;
   reg  [   CANDIDATES*TW-1:0] leaf_key_reg;
-  wire [    NUM_CHANNELS-1:0] credit_available;
   wire [    NUM_CHANNELS-1:0] record_eligible;
+  wire [    NUM_CHANNELS-1:0] pilot_waiting;
 
   wire [   NUM_RETENTION-1:0] analysis_pending;
   wire [   NUM_RETENTION-1:0] analysis_pass;
@@ -245,27 +272,46 @@ module mcf_scheduler #(
     for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : g_channel
       localparam [CW-1:0] CHANNEL_ID = channel;
 
-      // Only the deadline, period and size of the head are read here
+      // Only the flag, type, deadline, period and size of the head are read here
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [DW-1:0] head = head_data[channel*DW+:DW];
+      wire [EW-1:0] head = head_data[channel*EW+:EW];
       wire [TW-1:0] floor_age = time_reg - floor_reg[channel];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire head_flag = head[DW];
       wire [TW-1:0] deadline = head[`MCF_DESC_DEADLINE];
       wire [19:0] twice_period_extra = {1'b0, head[`MCF_DESC_PERIOD], 1'b0} + `MCF_LATENCY_EXTRA;
       wire [TW-1:0] floor_gap = floor_reg[channel] - deadline;
       wire [TW-1:0] update_gap = floor_update_value_reg - floor_reg[channel];
       wire [1:0] size = head[`MCF_DESC_SIZE];
 
-      // Credit arithmetic, a host load replaces the count and a transfer adds to it
+      // Credit arithmetic. A host load replaces the count, an add and a transfer
+      // add to it. The sum is formed without the start of a record, which arrives
+      // late in the cycle and only picks one of the two limited results.
       wire transfer_hit = credit_transfer && (s_axis_credit_tdest == channel);
       wire load_hit = credit_load_valid && (credit_load_channel == channel);
-      wire take_hit = commit_record && (commit_channel == channel);
-      wire [    KW:0] credit_base = load_hit ? {1'b0, credit_load_value} :
-          ({1'b0, credit_reg[channel]} - {{KW{1'b0}}, take_hit});
-      wire [    KW:0] credit_sum = credit_base +
-          (transfer_hit ? {1'b0, s_axis_credit_tdata} : {(KW + 1) {1'b0}});
+      wire add_hit = credit_add_valid && (credit_add_channel == channel) && !load_hit;
+      wire pop_hit = commit_record && (commit_channel == channel);
+      wire take_hit = pop_hit && !load_hit;
+      wire [SUM_W-1:0] credit_base = load_hit ? {{(SUM_W - KW) {1'b0}}, credit_load_value} :
+          {{(SUM_W - KW) {1'b0}}, credit_reg[channel]};
+      wire [SUM_W-1:0] transfer_term = transfer_hit ?
+          {{(SUM_W - KW) {1'b0}}, s_axis_credit_tdata} : {SUM_W{1'b0}};
+      wire [SUM_W-1:0] add_term = add_hit ?
+          {{(SUM_W - AW) {credit_add_value[AW-1]}}, credit_add_value} : {SUM_W{1'b0}};
+      wire [SUM_W-1:0] credit_sum = credit_base + transfer_term + add_term;
+      wire [SUM_W-1:0] credit_less = credit_sum - 1'b1;
+      wire credit_high = !credit_sum[SUM_W-1] &&
+          (credit_sum[SUM_W-2:KW] != {(SUM_W - 1 - KW) {1'b0}});
+      wire credit_less_high = !credit_less[SUM_W-1] &&
+          (credit_less[SUM_W-2:KW] != {(SUM_W - 1 - KW) {1'b0}});
+      wire [KW-1:0] credit_kept = limit(credit_sum);
+      wire [KW-1:0] credit_taken = limit(credit_less);
 
-      wire floor_start = starved_reg[channel] && credit_available[channel] && head_valid[channel];
+      // A floor is placed when the count leaves zero with records waiting
+      wire            floor_start = floor_pending_reg[channel] && credit_available[channel] &&
+                                    head_valid[channel] && head_seen_reg[channel];
+      wire floor_drop = floor_pending_reg[channel] && credit_available[channel] &&
+          !queue_occupied[channel];
       wire            floor_raise = floor_update_valid_reg &&
           (floor_update_channel_reg == channel) &&
           (!floor_valid_reg[channel] || !update_gap[TW-1]);
@@ -273,22 +319,24 @@ module mcf_scheduler #(
                                      (floor_age[TW-1:TW-2] == 2'b01);
 
       always @(*) begin
-        credit_overflow[channel] = transfer_hit && credit_sum[KW];
+        credit_overflow[channel] = transfer_hit && (take_hit ? credit_less_high : credit_high);
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          credit_reg[channel]      <= {KW{1'b0}};
-          starved_reg[channel]     <= 1'b0;
-          floor_valid_reg[channel] <= 1'b0;
-          floor_reg[channel]       <= {TW{1'b0}};
+          credit_reg[channel]        <= {KW{1'b0}};
+          floor_pending_reg[channel] <= 1'b0;
+          head_seen_reg[channel]     <= 1'b0;
+          floor_valid_reg[channel]   <= 1'b0;
+          floor_reg[channel]         <= {TW{1'b0}};
         end else begin
-          credit_reg[channel] <= credit_sum[KW] ? {KW{1'b1}} : credit_sum[KW-1:0];
+          credit_reg[channel]    <= take_hit ? credit_taken : credit_kept;
+          head_seen_reg[channel] <= head_valid[channel] && !pop_hit;
 
-          if (floor_start) begin
-            starved_reg[channel] <= 1'b0;
-          end else if (head_valid[channel] && !credit_available[channel]) begin
-            starved_reg[channel] <= 1'b1;
+          if (!credit_available[channel]) begin
+            floor_pending_reg[channel] <= 1'b1;
+          end else if (floor_start || floor_drop) begin
+            floor_pending_reg[channel] <= 1'b0;
           end
 
           if (floor_start) begin
@@ -310,7 +358,9 @@ module mcf_scheduler #(
 
       assign credit_available[channel] = (credit_reg[channel] != {KW{1'b0}});
       assign record_eligible[channel] = head_valid[channel] && credit_available[channel] &&
-          !starved_reg[channel] && room_reg[size];
+          !floor_pending_reg[channel] && room_reg[size];
+      assign pilot_waiting[channel] = head_valid[channel] && !credit_available[channel] &&
+          (head[`MCF_DESC_TYPE] == `MCF_TYPE_ACQUISITION);
       assign credit_count[channel*KW+:KW] = credit_reg[channel];
 
       always @(posedge clk) begin
@@ -321,8 +371,10 @@ module mcf_scheduler #(
         end
       end
 
+      // Only a backlog record is held back by the floor
       always @(posedge clk) begin
-        leaf_key_reg[channel*TW+:TW] <= (floor_valid_reg[channel] && !floor_gap[TW-1] &&
+        leaf_key_reg[channel*TW+:TW] <= (head_flag && floor_valid_reg[channel] &&
+                                         !floor_gap[TW-1] &&
                                          (floor_gap != {TW{1'b0}})) ? floor_reg[channel] : deadline;
       end
     end
@@ -385,7 +437,7 @@ module mcf_scheduler #(
   // The winner's index names a channel or, past the channels, a buffer
   /* verilator lint_off UNUSEDSIGNAL */
   wire [INDEX_W-1:0] winner_offset = winner_index - NUM_CHANNELS[INDEX_W-1:0];
-  wire [DW-1:0] winner_head = head_data[winner_channel*DW+:DW];
+  wire [EW-1:0] winner_head = head_data[winner_channel*EW+:EW];
   wire [CW+INDEX_W-1:0] winner_wide = {{CW{1'b0}}, winner_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -459,7 +511,7 @@ module mcf_scheduler #(
         next_ready_reg <= 1'b1;
       end
 
-      floor_update_valid_reg <= commit_record;
+      floor_update_valid_reg <= commit_record && winner_head[DW];
     end
   end
 
@@ -506,6 +558,10 @@ module mcf_scheduler #(
       .rst_n(rst_n),
       .time_now(time_reg),
       .reserve_timeout(reserve_timeout),
+      .symbol_valid(push_valid),
+      .symbol_channel(symbol_channel),
+      .symbol_period(symbol_descriptor[`MCF_DESC_PERIOD]),
+      .pilot_waiting(pilot_waiting),
       .grant_request_valid(grant_request),
       .grant_request_channel(next_job_reg[`MCF_JOB_CHANNEL]),
       .grant_valid(grant_valid),
@@ -531,6 +587,7 @@ module mcf_scheduler #(
       .pending_deadline(analysis_deadline),
       .retention_owned(retention_owned),
       .retention_owner(retention_owner),
+      .retention_aborted(retention_aborted),
       .analysis_done_valid(analysis_done_valid),
       .analysis_done_buffer(analysis_done_buffer),
       .analysis_done_pass(analysis_done_pass),

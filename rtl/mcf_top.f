@@ -33,5 +33,21 @@ rtl/mcf_channel_registers.v
 rtl/mcf_commit_check.v
 rtl/mcf_pilot_tables.v
 rtl/mcf_registers.v
+rtl/mcf_magnitude.v
+rtl/mcf_search_lane.v
+rtl/mcf_coarse_search.v
+rtl/mcf_acquisition_gather.v
+rtl/mcf_acquisition.v
+rtl/mcf_divider_stage.v
+rtl/mcf_divider.v
+rtl/mcf_inverse_table.v
+rtl/mcf_estimator_normalize.v
+rtl/mcf_estimator_ratio.v
+rtl/mcf_estimator_weight.v
+rtl/mcf_estimator_interpolate.v
+rtl/mcf_estimator_accumulate.v
+rtl/mcf_fine_estimator.v
+rtl/mcf_track_capture.v
+rtl/mcf_track_loop.v
 rtl/mcf_fft.v
 rtl/mcf_top.v

@@ -19,10 +19,7 @@ module mcf_window_combiner (
     input  wire [     `MCF_PAIR_W-1:0] frame_data,
     input  wire [   2*`MCF_PAIR_W-1:0] frame_wrap,
     input  wire [                 5:0] frame_peak_msb,
-    // Only channel, type, symbol, shift and order of the job are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `MCF_JOB_W-1:0] frame_job,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire                       m_axis_tvalid,
     input  wire                       m_axis_tready,
@@ -32,7 +29,8 @@ module mcf_window_combiner (
     output wire                       m_axis_tlast,
 
     output wire                      record_sent_valid,
-    output wire [`MCF_CHANNEL_W-1:0] record_sent_channel
+    output wire [`MCF_CHANNEL_W-1:0] record_sent_channel,
+    output wire [    `MCF_JOB_W-1:0] record_job
 );
 
   localparam INDEX_W = `MCF_BIN_INDEX_W;
@@ -58,7 +56,7 @@ module mcf_window_combiner (
   localparam [1:0] TAIL_FIRST = 2'd1;
   localparam [1:0] TAIL_SECOND = 2'd2;
 
-  localparam INFO_W = EXPONENT_W + 2 + `MCF_SYMBOL_W + CHANNEL_W;
+  localparam INFO_W = EXPONENT_W + `MCF_JOB_W;
   localparam INFO_DEPTH = 4;
 
   // Aligned bin {Q, I}: the shift tag + 32 - peak is never negative because
@@ -368,9 +366,7 @@ module mcf_window_combiner (
   // Record fields, one entry per record from its first word to its tlast
   wire [EXPONENT_W-1:0] exponent = {{(EXPONENT_W - PEAK_W) {1'b0}}, frame_peak_msb} - OUTPUT_HEADROOM -
       {{(EXPONENT_W - 4) {1'b0}}, frame_job[`MCF_JOB_SHIFT]};
-  wire [INFO_W-1:0] info_push_data = {
-    exponent, frame_job[`MCF_JOB_TYPE], frame_job[`MCF_JOB_SYMBOL], frame_job[`MCF_JOB_CHANNEL]
-  };
+  wire [INFO_W-1:0] info_push_data = {exponent, frame_job};
   wire info_push = frame_fire && frame_first;
   wire [INFO_W-1:0] info_data;
   // Status outputs kept for the bound checker's assertions
@@ -399,8 +395,13 @@ module mcf_window_combiner (
   assign m_axis_tvalid = rst_n && out_valid_reg;
   assign m_axis_tdata  = out_data_reg;
   assign m_axis_tlast  = out_last_reg;
-  assign m_axis_tdest  = info_data[CHANNEL_W-1:0];
-  assign m_axis_tuser  = info_data[INFO_W-1:CHANNEL_W];
+  wire [`MCF_JOB_W-1:0] info_job = info_data[`MCF_JOB_W-1:0];
+
+  assign m_axis_tdest = info_job[`MCF_JOB_CHANNEL];
+  assign m_axis_tuser = {
+    info_data[INFO_W-1:`MCF_JOB_W], info_job[`MCF_JOB_TYPE], info_job[`MCF_JOB_SYMBOL]
+  };
+  assign record_job = info_job;
 
   // Record sent, one cycle after its tlast handshake
   reg record_sent_valid_reg;
@@ -416,7 +417,7 @@ module mcf_window_combiner (
 
   always @(posedge clk) begin
     if (last_fire) begin
-      record_sent_channel_reg <= info_data[CHANNEL_W-1:0];
+      record_sent_channel_reg <= info_job[`MCF_JOB_CHANNEL];
     end
   end
 

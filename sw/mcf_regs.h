@@ -32,8 +32,9 @@
 #define MCF_IRQ_ENABLE_MASK        0x0000007Fu
 #define MCF_FREE_GRANULES_MASK     0x000003FFu
 #define MCF_TOTAL_RATE_MASK        0x0001FFFFu
+/* RESERVE_TIMEOUT counts symbol periods of the channel holding the reservation */
 #define MCF_RESERVE_TIMEOUT_MASK   0x0000FFFFu
-#define MCF_RESERVE_TIMEOUT_RESET  0x1000u
+#define MCF_RESERVE_TIMEOUT_RESET  4u
 
 /* Channel blocks */
 #define MCF_CH_BASE                0x1000u
@@ -63,6 +64,7 @@
 #define MCF_CH_ACTIVE_PREFIX       0x44u
 #define MCF_CH_ACTIVE_RATE         0x48u
 #define MCF_CH_RING                0x4Cu
+#define MCF_CH_CREDIT_ADD          0x50u
 #define MCF_CH_RESULT0             0x60u
 #define MCF_CH_RESULT(i)           (MCF_CH_RESULT0 + 4u * (unsigned)(i))
 #define MCF_CH_RESULTS             8
@@ -99,10 +101,13 @@
 #define MCF_ACQ_PILOTS_SHIFT       0
 #define MCF_ACQ_RANGE_MASK         0x00001F00u
 #define MCF_ACQ_RANGE_SHIFT        8
+/* DETECT is a peak-to-mean ratio in unsigned 8.8, SPLIT a neighbor-to-peak ratio in 0.16 */
 #define MCF_ACQ_DETECT_MASK        0x0000FFFFu
 #define MCF_ACQ_DETECT_SHIFT       0
+#define MCF_ACQ_DETECT_FRACTION    8
 #define MCF_ACQ_SPLIT_MASK         0xFFFF0000u
 #define MCF_ACQ_SPLIT_SHIFT        16
+#define MCF_ACQ_SPLIT_FRACTION     16
 
 /* TRACK_CONFIG, TRACK_GAINS, TRACK_LIMITS, TRACK_FLOOR */
 #define MCF_TRACK_PILOTS_MASK      0x0000001Fu
@@ -151,6 +156,29 @@
 /* CREDIT, RING */
 #define MCF_CREDIT_MASK            0x000000FFu
 #define MCF_RING_MASK              0x000001FFu
+
+/* CREDIT_ADD, write only: a signed amount added to the credit count, which
+   stays within 0 to 255 */
+#define MCF_CREDIT_ADD_MASK        0x000001FFu
+#define MCF_CREDIT_ADD_VALUE(n)    ((unsigned)(n) & MCF_CREDIT_ADD_MASK)
+#define MCF_CREDIT_ADD_MIN         (-256)
+#define MCF_CREDIT_ADD_MAX         255
+
+/* RESULT 0: F of the last write-back, the word added to the NCO frequency.
+   RESULT 1: d* (signed Q-grid bins), Q, and delta (signed Q-grid bins with
+   13 fraction bits). RESULT 2: eps of the last tracking estimate in spacings,
+   signed with 28 fraction bits. RESULT 3 to 7 read 0. */
+#define MCF_RESULT_FREQUENCY       0
+#define MCF_RESULT_ACQUISITION     1
+#define MCF_RESULT_ERROR           2
+#define MCF_RESULT1_SHIFT_MASK     0x000000FFu
+#define MCF_RESULT1_SHIFT_SHIFT    0
+#define MCF_RESULT1_Q_MASK         0x0000FF00u
+#define MCF_RESULT1_Q_SHIFT        8
+#define MCF_RESULT1_DELTA_MASK     0xFFFF0000u
+#define MCF_RESULT1_DELTA_SHIFT    16
+#define MCF_RESULT1_DELTA_FRACTION 13
+#define MCF_RESULT2_FRACTION       28
 
 /* EVENT bits, write one to clear; also the IRQ_ENABLE bits */
 #define MCF_EVENT_COMMIT_ACCEPTED  0x00000001u

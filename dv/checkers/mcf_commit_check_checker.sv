@@ -20,6 +20,7 @@ module mcf_commit_check_checker #(
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_OFFER = 3'd4;
+  localparam logic [2:0] STATE_HANDOVER = 3'd5;
 
   // Length of the current check, from LOAD to the verdict or offer
   logic [7:0] check_cycles;
@@ -43,8 +44,9 @@ module mcf_commit_check_checker #(
   // Commit only from the offer state and only when the ingress is ready
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid |-> commit_ready && state_reg == STATE_OFFER);
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> verdict_valid
-      && verdict_accepted);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> state_reg == STATE_HANDOVER);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == STATE_HANDOVER |=> verdict_valid && verdict_accepted);
 
   // Every verdict closes a check of a channel that was checking
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> checking[verdict_channel]);

@@ -17,6 +17,9 @@ module mcf_ingress_checker #(
     input wire [      `MCF_GRANULE_W-1:0] commit_granules,
     input wire                            commit_new_ring,
     input wire                            commit_ready,
+    input wire                            commit_valid_reg,
+    input wire [      `MCF_GRANULE_W-1:0] commit_granules_reg,
+    input wire                            commit_new_ring_reg,
     input wire [`MCF_GRANULE_COUNT_W-1:0] free_granules,
     input wire                            apply_valid,
     input wire [      `MCF_CHANNEL_W-1:0] apply_channel,
@@ -59,15 +62,16 @@ module mcf_ingress_checker #(
 
   // Commit handshake and reservation
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> !commit_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && commit_new_ring |=> !commit_ready);
+      commit_valid_reg && commit_new_ring_reg |=> !commit_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_new_ring |-> commit_granules != 0 && {1'b0, commit_granules} <= free_granules);
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && commit_new_ring |=> free_granules == $past(
+      commit_valid_reg && commit_new_ring_reg |=> free_granules == $past(
       free_granules
   ) - $past(
-      commit_granules
+      commit_granules_reg
   ));
   assert property (@(posedge clk) disable iff (!rst_n) free_granules <= GRANULE_LIMIT);
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> {1'b0, commit_channel} < CHANNEL_LIMIT);

@@ -10,6 +10,7 @@ module mcf_job_queue_checker #(
     input logic                    pop_valid,
     input logic [             3:0] pop_channel,
     input logic [NUM_CHANNELS-1:0] head_valid,
+    input logic [NUM_CHANNELS-1:0] queue_occupied,
     input logic [NUM_CHANNELS-1:0] queue_full,
     input logic                    refill_valid,
     input logic [             3:0] refill_channel
@@ -30,6 +31,10 @@ module mcf_job_queue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) refill_valid |-> !head_valid[refill_channel])
   else $error("refill over a valid head");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((head_valid | queue_full) & ~queue_occupied) == '0)
+  else $error("head or full flag on an empty queue");
+
 endmodule
 
 bind mcf_job_queue mcf_job_queue_checker #(
@@ -43,6 +48,7 @@ bind mcf_job_queue mcf_job_queue_checker #(
     .pop_valid     (pop_valid),
     .pop_channel   (pop_channel),
     .head_valid    (head_valid),
+    .queue_occupied(queue_occupied),
     .queue_full    (queue_full),
     .refill_valid  (refill_valid_reg),
     .refill_channel(refill_channel_reg)

@@ -6,47 +6,74 @@ module mcf_pilot_tables_checker (
     input logic queue_push,
     input logic queue_ready,
     input logic copy_active_reg,
+    input logic copy_read,
+    input logic [5:0] copy_index_reg,
     input logic host_write_valid,
     input logic host_write_ready,
+    input logic partial_write,
+    input logic merge_read,
+    input logic merge_read_reg,
+    input logic merge_ready_reg,
     input logic host_read_valid,
     input logic host_read_ready,
     input logic scan_valid,
-    input logic scan_busy
+    input logic scan_busy,
+    input logic apply_valid,
+    input logic table_read_ready,
+    input logic tracking_read_valid
 );
 
-  logic [6:0] copy_cycles;
-  always_ff @(posedge clk) begin
-    if (!rst_n || !copy_active_reg) copy_cycles <= 7'd0;
-    else copy_cycles <= copy_cycles + 7'd1;
-  end
-
-  // A copy reads its 48 entries in 48 consecutive cycles
-  assert property (@(posedge clk) disable iff (!rst_n) copy_cycles <= 7'd48);
+  // A copy reads its 48 entries in order, one per free cycle of the port
+  assert property (@(posedge clk) disable iff (!rst_n) copy_active_reg |-> copy_index_reg <= 6'd47);
+  assert property (@(posedge clk) disable iff (!rst_n) copy_read |-> copy_active_reg && !scan_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_active_reg && !scan_valid |=> copy_index_reg == $past(copy_index_reg) + 6'd1 || !copy_active_reg);
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
 
-  // Host writes never meet a check scan, a copy or the clearing
+  // Host writes never meet a check scan, a copy, an apply or the clearing
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_write_valid && host_write_ready |-> tables_ready && !scan_busy && !copy_active_reg);
+      host_write_valid && host_write_ready |-> tables_ready && !scan_busy && !copy_active_reg
+      && !apply_valid);
 
-  // The check always owns the primary read port when it asks
+  // A one-lane write is written only with the entry it merges into
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_read_valid && host_read_ready |-> !scan_valid);
+      host_write_valid && host_write_ready && partial_write |-> merge_ready_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) merge_read |=> merge_read_reg && !merge_read);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_read |-> !scan_valid && !copy_read);
+
+  // The shadow read port serves one request at a time, the check first
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_read_valid && host_read_ready |-> !scan_valid && !copy_read && !merge_read);
   assert property (@(posedge clk) disable iff (!rst_n) scan_valid |-> tables_ready);
+
+  // The tracking port is never blocked
+  assert property (@(posedge clk) disable iff (!rst_n) tracking_read_valid |-> !table_read_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !tracking_read_valid |-> table_read_ready);
 
 endmodule
 
 bind mcf_pilot_tables mcf_pilot_tables_checker u_tables_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .tables_ready    (tables_ready),
-    .queue_push      (queue_push),
-    .queue_ready     (queue_ready),
-    .copy_active_reg (copy_active_reg),
-    .host_write_valid(host_write_valid),
-    .host_write_ready(host_write_ready),
-    .host_read_valid (host_read_valid),
-    .host_read_ready (host_read_ready),
-    .scan_valid      (scan_valid),
-    .scan_busy       (scan_busy)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tables_ready       (tables_ready),
+    .queue_push         (queue_push),
+    .queue_ready        (queue_ready),
+    .copy_active_reg    (copy_active_reg),
+    .copy_read          (copy_read),
+    .copy_index_reg     (copy_index_reg),
+    .host_write_valid   (host_write_valid),
+    .host_write_ready   (host_write_ready),
+    .partial_write      (partial_write),
+    .merge_read         (merge_read),
+    .merge_read_reg     (merge_read_reg),
+    .merge_ready_reg    (merge_ready_reg),
+    .host_read_valid    (host_read_valid),
+    .host_read_ready    (host_read_ready),
+    .scan_valid         (scan_valid),
+    .scan_busy          (scan_busy),
+    .apply_valid        (apply_valid),
+    .table_read_ready   (table_read_ready),
+    .tracking_read_valid(tracking_read_valid)
 );

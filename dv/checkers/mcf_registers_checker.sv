@@ -30,7 +30,12 @@ module mcf_registers_checker #(
     input logic                    commit_enable,
     input logic [            31:0] perf_ready_reg,
     input logic [            31:0] perf_busy_reg,
-    input logic                    perf_clear
+    input logic                    perf_clear,
+    input logic                    result_write_valid,
+    input logic [             2:0] result_write_index,
+    input logic                    credit_add_valid,
+    input logic                    table_read_ready,
+    input logic                    tracking_table_read_valid
 );
 
   // Nothing is accepted or answered while in reset
@@ -72,6 +77,17 @@ module mcf_registers_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> !commit_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && !commit_enable |-> commit_immediate && !commit_new_ring);
+
+  // The acquisition writes RESULT 0 and 1 only, RESULT 2 has its own port
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_write_valid |-> result_write_index < 3'd2);
+
+  // One host write gives one CREDIT_ADD pulse
+  assert property (@(posedge clk) disable iff (!rst_n) credit_add_valid |=> !credit_add_valid);
+
+  // The acquisition table port yields to the tracking port and to nothing else
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_read_ready == !tracking_table_read_valid);
 
   // Interrupt follows the status one cycle later
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> irq == $past(|irq_status));
@@ -130,5 +146,10 @@ bind mcf_registers mcf_registers_checker #(
     .commit_enable   (commit_config[0]),
     .perf_ready_reg  (perf_ready_reg),
     .perf_busy_reg   (perf_busy_reg),
-    .perf_clear      (perf_clear)
+    .perf_clear      (perf_clear),
+    .result_write_valid(result_write_valid),
+    .result_write_index(result_write_index),
+    .credit_add_valid(credit_add_valid),
+    .table_read_ready(table_read_ready),
+    .tracking_table_read_valid(tracking_table_read_valid)
 );

@@ -28,6 +28,11 @@ module mcf_retention_checker #(
     input wire [`MCF_RETENTION_ADDR_W-1:0] search_read_address,
     input wire [          `MCF_PAIR_W-1:0] search_read_data,
 
+    input wire                             estimate_read_valid,
+    input wire [  `MCF_RETENTION_ID_W-1:0] estimate_read_buffer,
+    input wire [`MCF_RETENTION_ADDR_W-1:0] estimate_read_address,
+    input wire [          `MCF_PAIR_W-1:0] estimate_read_data,
+
     input wire [               NUM_RETENTION-1:0] retention_owned,
     input wire [NUM_RETENTION*`MCF_CHANNEL_W-1:0] retention_owner
 );
@@ -72,12 +77,18 @@ module mcf_retention_checker #(
   assert_read_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
       (read_valid |-> int'(read_buffer) < NUM_RETENTION) and
-      (search_read_valid |-> int'(search_read_buffer) < NUM_RETENTION));
+      (search_read_valid |-> int'(search_read_buffer) < NUM_RETENTION) and
+      (estimate_read_valid |-> int'(estimate_read_buffer) < NUM_RETENTION));
 
-  // The feeder and the search never read one buffer in the same cycle
+  // The feeder, the search and the gather never read one buffer in the same cycle
   assert_read_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(read_valid && search_read_valid && read_buffer == search_read_buffer));
+
+  assert_estimate_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(estimate_read_valid && read_valid && estimate_read_buffer == read_buffer) &&
+      !(estimate_read_valid && search_read_valid && estimate_read_buffer == search_read_buffer));
 
   // Owners are real channels and a channel owns at most one buffer
   genvar first_buffer;

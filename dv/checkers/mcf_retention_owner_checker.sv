@@ -14,12 +14,24 @@ module mcf_retention_owner_checker #(
     input logic [  NUM_RETENTION-1:0] pending,
     input logic [  NUM_RETENTION-1:0] retention_owned,
     input logic [NUM_RETENTION*4-1:0] retention_owner,
+    input logic [  NUM_RETENTION-1:0] retention_aborted,
     input logic [  NUM_RETENTION-1:0] estimator_busy,
     input logic                       buffer_release_valid,
     input logic [                1:0] buffer_release_buffer,
     input logic                       acq_skipped_valid,
-    input logic                       acq_aborted_valid
+    input logic                       acq_aborted_valid,
+
+    // Reservation state
+    input logic                    apply_valid,
+    input logic [             3:0] apply_channel,
+    input logic [NUM_CHANNELS-1:0] channel_enable,
+    input logic [NUM_CHANNELS-1:0] channel_acquiring,
+    input logic [NUM_CHANNELS-1:0] pilot_waiting,
+    input logic [             2:0] state         [NUM_RETENTION],
+    input logic [             3:0] owner         [NUM_RETENTION]
 );
+
+  localparam logic [2:0] STATE_RESERVED = 3'd1;
 
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant_request_valid)
   else $error("grant without a request");
@@ -45,6 +57,30 @@ module mcf_retention_owner_checker #(
 
   // A buffer leaves its owner only by a release or with the estimator idle
   for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_buffer
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retention_aborted[buffer] |-> retention_owned[buffer])
+    else $error("aborted flag on a buffer that nobody owns");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retention_aborted[buffer] && $past(retention_owned[buffer]) |-> $past(
+        retention_aborted[buffer]
+    ) || (apply_valid && (apply_channel == retention_owner[buffer*4+:4])) ||
+        !channel_enable[retention_owner[buffer*4+:4]])
+    else $error("aborted flag without an abort");
+
+    // A reservation never outlives a holder that can't take it
+    wire [2:0] buffer_state = state[buffer];
+    wire [3:0] holder = owner[buffer];
+    wire reserved = (buffer_state == STATE_RESERVED);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reserved && (pilot_waiting[holder] || !channel_enable[holder] ||
+        !channel_acquiring[holder] || (apply_valid && (apply_channel == holder))) |=>
+        !(reserved && (holder == $past(
+        holder
+    ))))
+    else $error("buffer still reserved for a channel that can't use it");
+
     assert property (@(posedge clk) disable iff (!rst_n)
         retention_owned[buffer] ##1 !retention_owned[buffer] |->
         $past(
@@ -76,5 +112,13 @@ bind mcf_retention_owner mcf_retention_owner_checker #(
     .buffer_release_valid    (buffer_release_valid),
     .buffer_release_buffer   (buffer_release_buffer),
     .acq_skipped_valid       (acq_skipped_valid),
-    .acq_aborted_valid       (acq_aborted_valid)
+    .acq_aborted_valid       (acq_aborted_valid),
+    .retention_aborted       (retention_aborted),
+    .apply_valid             (apply_valid),
+    .apply_channel           (apply_channel),
+    .channel_enable          (channel_enable),
+    .channel_acquiring       (channel_acquiring),
+    .pilot_waiting           (pilot_waiting),
+    .state                   (state_reg),
+    .owner                   (owner_reg)
 );

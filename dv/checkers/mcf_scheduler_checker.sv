@@ -13,6 +13,12 @@ module mcf_scheduler_checker #(
     input logic [              150:0] symbol_descriptor,
     input logic [   NUM_CHANNELS-1:0] queue_full,
     input logic [ NUM_CHANNELS*8-1:0] credit_count,
+    input logic                       s_axis_credit_tvalid,
+    input logic [                3:0] s_axis_credit_tdest,
+    input logic                       credit_load_valid,
+    input logic [                3:0] credit_load_channel,
+    input logic                       credit_add_valid,
+    input logic [                3:0] credit_add_channel,
     input logic                       memory_read_valid,
     input logic                       retention_read_valid,
     input logic [                1:0] retention_read_buffer,
@@ -35,7 +41,9 @@ module mcf_scheduler_checker #(
     input logic [     NUM_CHANNELS+NUM_RETENTION-1:0] leaf_valid,
     input logic [(NUM_CHANNELS+NUM_RETENTION)*24-1:0] leaf_key,
     input logic                                       next_valid,
-    input logic [                              128:0] feeder_job
+    input logic [                              128:0] feeder_job,
+    input logic [                   NUM_CHANNELS-1:0] head_valid,
+    input logic [               NUM_CHANNELS*152-1:0] head_data
 );
 
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
@@ -83,6 +91,33 @@ module mcf_scheduler_checker #(
       feed_first && !job_analysis && job_copy |->
       retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
   else $error("retention copy by a non-owner");
+
+  // Credit count moves only with a transfer, a host write or a start
+  logic [NUM_CHANNELS-1:0] credit_quiet;
+  logic [7:0] credit_expected[NUM_CHANNELS];
+  logic credit_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_quiet <= '0;
+      credit_error <= 1'b0;
+    end else begin
+      credit_error <= 1'b0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (credit_quiet[channel] && (credit_count[channel*8+:8] != credit_expected[channel])) begin
+          credit_error <= 1'b1;
+        end
+        credit_quiet[channel] <= !((s_axis_credit_tvalid && (s_axis_credit_tdest == channel)) ||
+                                   (credit_load_valid && (credit_load_channel == channel)) ||
+                                   (credit_add_valid && (credit_add_channel == channel)));
+        credit_expected[channel] <= credit_count[channel*8+:8] -
+            8'(commit_record && (commit_channel == channel));
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !credit_error)
+  else $error("credit count moved without a transfer, a host write or a start");
 
   // Credits and reorder space
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,6 +181,30 @@ module mcf_scheduler_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !order_error)
   else $error("record dispatched out of per-channel order");
+
+  // A record that arrived with credits keeps its own deadline
+  logic [NUM_CHANNELS-1:0] key_owed;
+  logic [23:0] key_expected[NUM_CHANNELS];
+  logic key_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_owed  <= '0;
+      key_error <= 1'b0;
+    end else begin
+      key_error <= 1'b0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (key_owed[channel] && (leaf_key[channel*24+:24] != key_expected[channel])) begin
+          key_error <= 1'b1;
+        end
+        key_owed[channel] <= head_valid[channel] && !head_data[channel*152+151];
+        key_expected[channel] <= head_data[channel*152+109+:24];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !key_error)
+  else $error("floor applied to a record outside the credit backlog");
 
   // Bounded wait: no idle FFT while a candidate is eligible
   logic [15:0] idle_count;
@@ -275,5 +334,13 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .leaf_valid           (leaf_valid_reg),
     .leaf_key             (leaf_key_reg),
     .next_valid           (next_valid_reg),
-    .feeder_job           (u_feeder.job_reg)
+    .feeder_job           (u_feeder.job_reg),
+    .s_axis_credit_tvalid (s_axis_credit_tvalid),
+    .s_axis_credit_tdest  (s_axis_credit_tdest),
+    .credit_load_valid    (credit_load_valid),
+    .credit_load_channel  (credit_load_channel),
+    .credit_add_valid     (credit_add_valid),
+    .credit_add_channel   (credit_add_channel),
+    .head_valid           (head_valid),
+    .head_data            (head_data)
 );

@@ -27,7 +27,8 @@ module mcf_combiner_harness (
     output wire                       m_axis_tlast,
 
     output wire                      record_sent_valid,
-    output wire [`MCF_CHANNEL_W-1:0] record_sent_channel
+    output wire [`MCF_CHANNEL_W-1:0] record_sent_channel,
+    output wire [    `MCF_JOB_W-1:0] record_job
 );
 
   wire [`MCF_BIN_INDEX_W-1:0] frame_index;
@@ -76,7 +77,8 @@ module mcf_combiner_harness (
       .m_axis_tuser       (m_axis_tuser),
       .m_axis_tlast       (m_axis_tlast),
       .record_sent_valid  (record_sent_valid),
-      .record_sent_channel(record_sent_channel)
+      .record_sent_channel(record_sent_channel),
+      .record_job         (record_job)
   );
 
 endmodule

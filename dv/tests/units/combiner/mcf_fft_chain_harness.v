@@ -22,7 +22,7 @@ module mcf_fft_chain_harness (
     output wire                       m_axis_tlast
 );
 
-  // The result stream and record_sent are observed by the checkers only
+  // The result stream, record_sent and record_job are observed by the checkers only
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        result_valid;
   wire                        result_first;
@@ -32,6 +32,7 @@ module mcf_fft_chain_harness (
   wire [      `MCF_JOB_W-1:0] result_job;
   wire                        record_sent_valid;
   wire [  `MCF_CHANNEL_W-1:0] record_sent_channel;
+  wire [      `MCF_JOB_W-1:0] record_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire                        frame_valid;
@@ -90,7 +91,8 @@ module mcf_fft_chain_harness (
       .m_axis_tuser       (m_axis_tuser),
       .m_axis_tlast       (m_axis_tlast),
       .record_sent_valid  (record_sent_valid),
-      .record_sent_channel(record_sent_channel)
+      .record_sent_channel(record_sent_channel),
+      .record_job         (record_job)
   );
 
 endmodule

@@ -275,6 +275,7 @@ class Bench:
                     dut.m_axis_tuser.value.to_unsigned(),
                     int(dut.m_axis_tlast.value),
                     self.cycle,
+                    dut.record_job.value.to_unsigned(),
                 )
             )
             if int(dut.m_axis_tlast.value):
@@ -289,8 +290,10 @@ class Bench:
         assert all(beat[3] == 0 for beat in beats[:-1]), "tlast before the last beat"
         windowed, values, exponent = record.expected()
         got = np.zeros(record.points, dtype=complex)
-        for k, (data, dest, user, _, _) in enumerate(beats):
+        job = record.job()
+        for k, (data, dest, user, _, _, beat_job) in enumerate(beats):
             assert dest == record.channel, f"tdest {dest} for channel {record.channel}"
+            assert beat_job == job, f"record {record.symbol}: record_job differs on beat {k}"
             assert user & 0xFFFF == record.symbol
             assert (user >> 16) & 3 == record.symbol_type
             assert signed(user >> 18, 8) == exponent, f"exponent {signed(user >> 18, 8)} for {exponent}"

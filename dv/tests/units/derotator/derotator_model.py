@@ -117,9 +117,11 @@ class DerotatorModel:
             channel, value = host
             self.pending[channel] = value
         if estimate is not None:
-            channel, value = estimate
+            # (channel, value) or (channel, value, raise flag); the flag defaults to set
+            channel, value = estimate[:2]
             self.pending[channel] = value
-            raised.add(channel)
+            if len(estimate) < 3 or estimate[2]:
+                raised.add(channel)
         if raise_channel is not None:
             raised.add(raise_channel)
         for channel in raised:

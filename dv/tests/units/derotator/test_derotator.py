@@ -60,6 +60,7 @@ class Bench:
         self.jobs = []
         self.current = None
         self.observed_words = 0
+        self.started = False
 
     async def start(self):
         Clock(self.dut.clk, 2, unit="ns").start()
@@ -67,6 +68,7 @@ class Bench:
         self.dut.rst_n.value = 0
         for _ in range(4):
             await self.step(reset=True)
+        self.started = True
 
     def idle_inputs(self):
         dut = self.dut
@@ -78,10 +80,17 @@ class Bench:
         dut.feed_job.value = self.random.getrandbits(129)
         dut.frequency_write_valid.value = 0
         dut.estimate_write_valid.value = 0
+        dut.estimate_write_raise.value = self.random.getrandbits(1)
         dut.epoch_raise_valid.value = 0
 
     def check_output(self):
         dut = self.dut
+        if self.started:
+            epochs = dut.channel_epoch.value.to_unsigned()
+            for channel in range(16):
+                assert (epochs >> (4 * channel)) & 0xF == self.model.epoch[channel], (
+                    f"cycle {self.cycle}: epoch of channel {channel}"
+                )
         expected = self.expected.pop(self.cycle, None)
         valid = int(dut.rotated_valid.value)
         if expected is None:
@@ -131,6 +140,7 @@ class Bench:
             dut.estimate_write_valid.value = 1
             dut.estimate_write_channel.value = estimate[0]
             dut.estimate_write_value.value = estimate[1]
+            dut.estimate_write_raise.value = int(len(estimate) < 3 or estimate[2])
         if raise_channel is not None:
             dut.epoch_raise_valid.value = 1
             dut.epoch_raise_channel.value = raise_channel
@@ -417,6 +427,33 @@ async def test_restart_and_epoch(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
+async def test_estimate_raise_flag(dut):
+    """An estimate write raises the epoch only with its raise flag, and is pending either way."""
+    bench = Bench(dut, seed_of("raise flag"))
+    await bench.start()
+    n = 256
+    channel = 13
+    frequencies = [0x01010101, 0x02020202, 0x03030303]
+    writes = [(channel, frequencies[0], 0), (channel, frequencies[1], 1), (channel, frequencies[2], 0)]
+    jobs = []
+    for symbol, write in enumerate(writes):
+        await bench.step(estimate=write)
+        samples = [complex(1 << 12, 0)] * n
+        job = bench.make_job(samples, channel=channel, size=0, shift=2, cp=0,
+                             start_count=1000 + 300 * symbol)
+        await bench.run_job(job)
+        jobs.append(job)
+    # Raise flag set and an apply raise in the same cycle count once
+    await bench.step(estimate=(channel, frequencies[2], 1), raise_channel=channel)
+    await bench.drain()
+    assert [job["constants"]["stamp_epoch"] for job in jobs] == [0, 1, 1]
+    assert [job["constants"]["stamp_frequency"] for job in jobs] == frequencies
+    assert bench.model.epoch[channel] == 2
+    for job in jobs:
+        bench.check_error(job, "raise flag")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_shift_and_rounding(dut):
     """Every shift scales by 2^shift, rounds half up, and clamps at the 18-bit range."""
     bench = Bench(dut, seed_of("shift"))
@@ -556,6 +593,8 @@ async def test_random_back_to_back(dut):
             writes.setdefault(step, {})
             if kind == "raise_channel":
                 writes[step][kind] = channel
+            elif kind == "estimate":
+                writes[step][kind] = (channel, generator.getrandbits(32), generator.getrandbits(1))
             else:
                 writes[step][kind] = (channel, generator.getrandbits(32))
         await bench.run_job(job, writes=writes)

@@ -1,9 +1,10 @@
 """Cycle-level expectations for the ingress unit test.
 
 Cycles are stream transfer cycles. A beat transferred in cycle t is policed
-against the bucket as it stands in cycle t + 1, an immediate commit in cycle u
-governs beats from cycle u on, and a pending one arms for start marks from
-cycle u + 1 on.
+against the bucket as it stands in cycle t + 2, after two input registers. A
+commit in cycle u (commit_valid at the port) passes one register, so an
+immediate one governs beats from cycle u on and a pending one arms for start
+marks from cycle u + 1 on.
 """
 
 from collections import deque
@@ -126,7 +127,7 @@ class IngressModel:
             assert ch.slots[spare] is None or ch.slots[spare]["state"] == "free"
             ch.slots[spare] = dict(granules=config.granules, held=0, outstanding=0, state="spare")
         if immediate:
-            self._apply(ch, config, new_ring, cycle + 1)
+            self._apply(ch, config, new_ring, cycle + 2)
         else:
             ch.pending = (config, new_ring)
             ch.pending_cycle = cycle
@@ -180,7 +181,7 @@ class IngressModel:
 
     def beat(self, c, cycle, data, start, kind, queue_full):
         ch = self.channels[c]
-        stage = cycle + 1
+        stage = cycle + 2
         if not ch.config.enable:
             self.count(c, DROP_DISABLED)
             return None

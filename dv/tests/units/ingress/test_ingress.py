@@ -28,8 +28,8 @@ from ingress_model import (
 
 NUM_CHANNELS = 16
 GRANULES = 320
-WRITE_LATENCY = 2
-SYMBOL_LATENCY = 6
+WRITE_LATENCY = 3
+SYMBOL_LATENCY = 7
 DESC = dict(
     channel=(3, 0),
     type=(5, 4),
@@ -75,6 +75,8 @@ class Bench:
         self.released = 0
         self.errors = []
         self.write_cycles = deque()
+        self.release_next = None
+        self.ready_low = []
         self.commit_cycles = []
         self.start_cycles = []
 
@@ -158,8 +160,17 @@ class Bench:
         if int(dut.symbol_valid.value):
             self.receive(int(dut.symbol_descriptor.value))
 
-        # Release the oldest record of one channel
+        # Release the oldest record of one channel. A beat reaches its channel
+        # context one cycle after a release driven with it, so the ingress gets
+        # each release one cycle after the model.
         dut.release_valid.value = 0
+        if self.release_next is not None:
+            channel, slot, granules = self.release_next
+            dut.release_valid.value = 1
+            dut.release_channel.value = channel
+            dut.release_slot.value = slot
+            dut.release_granules.value = granules
+            self.release_next = None
         order = list(range(NUM_CHANNELS))
         self.rng.shuffle(order)
         for channel in order:
@@ -169,15 +180,14 @@ class Bench:
                 self.verify_memory(record)
                 first = record["first"]
                 granules = ((first % GRANULE_WORDS) + record["points"] // 2) // GRANULE_WORDS
-                dut.release_valid.value = 1
-                dut.release_channel.value = channel
-                dut.release_slot.value = record["slot"]
-                dut.release_granules.value = granules
+                self.release_next = (channel, record["slot"], granules)
                 self.model.release(channel, record["slot"])
                 self.released += 1
                 break
 
         # Commit when the ingress is ready
+        if not int(dut.commit_ready.value):
+            self.ready_low.append(c)
         dut.commit_valid.value = 0
         if self.commits and int(dut.commit_ready.value):
             channel, config = self.commits.popleft()
@@ -276,6 +286,11 @@ class Bench:
         await self.run(20)
 
     def finish(self):
+        generations = int(self.dut.channel_generation.value)
+        for c in range(NUM_CHANNELS):
+            got = (generations >> (2 * c)) & 3
+            if got != self.model.channels[c].generation:
+                self.error(f"channel {c}: channel_generation {got} != {self.model.channels[c].generation}")
         totals = [sum(self.counts[c][k] for c in range(NUM_CHANNELS)) for k in range(8)]
         self.dut._log.info(
             "posted %d, released %d, applies %d, events %s",
@@ -649,4 +664,33 @@ async def commit_meets_start_mark(dut):
     assert bench.commit_cycles[-1] == bench.start_cycles[-2]
     assert [r["order"] for r in bench.posted] == [0, 3]
     assert len(bench.applies) == 2
+    bench.finish()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
+async def commit_waits_for_armed_start(dut):
+    """Commits wait while an armed pilot start mark is in either input register, so
+    its apply and an immediate one never meet and its apply comes first."""
+    bench = Bench(dut, seed=99)
+    await bench.start()
+    config = Config(size=0, prefix=8, rate=16384, depth=8192)
+    await enable(bench, 0, config)
+    await enable(bench, 1, config)
+    reorder = Config(size=0, prefix=8, rate=16384, depth=8192, order=2)
+    bench.commits.append((0, reorder))
+    await bench.run(4)
+
+    # The disabling commit of channel 1 is offered in the cycle after the start mark
+    bench.beats.extend(bench.symbol_beats(0, TYPE_TRACKING, config))
+    await bench.run(1)
+    start = bench.start_cycles[-1]
+    bench.commits.append((1, Config(enable=False, rate=0, depth=0)))
+    await bench.drain()
+    held = [c for c in bench.ready_low if start < c <= start + 2]
+    assert held == [start + 1, start + 2], f"commit_ready low at {held} around start {start}"
+    assert bench.commit_cycles[-1] == start + 3
+    applies = bench.applies[-2:]
+    assert [channel for _, channel in applies] == [0, 1]
+    assert applies[1][0] - applies[0][0] == 2
+    assert bench.posted[-1]["order"] == 2
     bench.finish()

@@ -48,6 +48,7 @@ ACTIVE_CONFIG = 0x40
 ACTIVE_PREFIX = 0x44
 ACTIVE_RATE = 0x48
 RING = 0x4C
+CREDIT_ADD = 0x50
 RESULT = 0x60
 COUNTER = 0x80
 
@@ -102,6 +103,8 @@ ERROR_COUNTERS = [0, 1, 2, 3, 4, 5, 6, 9, 10, 12, 13, 14, 15, 16, 17]
 STATE_LOCKED = 3
 
 TABLE_ENTRIES = 48
+ACQ_ENTRIES = 32
+RESERVE_TIMEOUT_RESET = 4
 
 # Watchdog of one host access, far above the table clear and the longest check
 ACCESS_TIMEOUT_US = 20
@@ -263,7 +266,9 @@ class Commit:
 
 
 class IngressModel:
-    """Commit and apply side of the ingress, cycle by cycle."""
+    """Commit and apply side of the ingress, cycle by cycle. The ingress registers
+    a commit on entry, so an immediate commit applies two cycles after
+    commit_valid, and commit_ready is low in the cycle after a commit."""
 
     def __init__(self, dut, env):
         self.dut = dut
@@ -279,6 +284,7 @@ class IngressModel:
         self.commits = []
         self.applies = []
         self.apply_queue = deque()
+        self.commit_register = None
 
     def effective_rate(self, channel):
         """Larger of the active and the pending RATE, 0 for a disabled or disabling one."""
@@ -302,6 +308,8 @@ class IngressModel:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
+            registered = self.commit_register
+            self.commit_register = None
             if self.apply_queue:
                 channel, commit = self.apply_queue.popleft()
                 dut.apply_valid.value = 1
@@ -311,7 +319,7 @@ class IngressModel:
                 self.applies.append((self.env.cycle, channel, commit))
             else:
                 dut.apply_valid.value = 0
-            ready = not self.hold_ready and self.ready_low == 0
+            ready = not self.hold_ready and self.ready_low == 0 and registered is None
             if self.ready_low:
                 self.ready_low -= 1
             dut.commit_ready.value = int(ready)
@@ -329,11 +337,13 @@ class IngressModel:
                     self.free -= commit.granules
                     if self.build_stall:
                         self.ready_low = commit.granules
-                if commit.immediate:
-                    self.pending[commit.channel] = None
-                    self.apply_queue.append((commit.channel, commit))
+                self.commit_register = commit
+            if registered is not None:
+                if registered.immediate:
+                    self.pending[registered.channel] = None
+                    self.apply_queue.append((registered.channel, registered))
                 else:
-                    self.pending[commit.channel] = commit
+                    self.pending[registered.channel] = registered
 
 
 class PulseMonitor:
@@ -344,6 +354,7 @@ class PulseMonitor:
         self.env = env
         self.frequency_writes = []
         self.credit_loads = []
+        self.credit_adds = []
         self.epoch_raises = []
 
     async def run(self):
@@ -357,6 +368,9 @@ class PulseMonitor:
             if int(dut.credit_load_valid.value):
                 self.credit_loads.append((int(dut.credit_load_channel.value),
                                           int(dut.credit_load_value.value)))
+            if int(dut.credit_add_valid.value):
+                self.credit_adds.append((int(dut.credit_add_channel.value),
+                                         int(dut.credit_add_value.value)))
             if int(dut.epoch_raise_valid.value):
                 self.epoch_raises.append((self.env.cycle, int(dut.epoch_raise_channel.value)))
 
@@ -383,9 +397,11 @@ class Env:
                      "free_granules", "slot_draining", "apply_valid", "apply_channel",
                      "channel_enable", "channel_state", "channel_frequency", "credit_count",
                      "table_read_valid", "table_read_channel", "table_read_index",
-                     "result_write_valid", "result_write_channel", "result_write_index",
-                     "result_write_value", "event_valid", "event_channel", "perf_busy",
-                     "perf_ready"):
+                     "tracking_table_read_valid", "tracking_table_read_channel",
+                     "tracking_table_read_index", "result_write_valid", "result_write_channel",
+                     "result_write_index", "result_write_value", "error_write_valid",
+                     "error_write_channel", "error_write_value", "event_valid", "event_channel",
+                     "perf_busy", "perf_ready"):
             getattr(dut, name).value = 0
 
     async def start(self, with_master=True):

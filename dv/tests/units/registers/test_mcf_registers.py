@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
 from registers_env import (
-    ACQ_CONFIG, ACQ_THRESHOLD, ACTIVE_CONFIG, ACTIVE_PREFIX, ACTIVE_RATE, CHANNEL_RW_MASKS,
+    ACQ_ENTRIES, CREDIT_ADD, RESERVE_TIMEOUT_RESET, ACQ_CONFIG, ACQ_THRESHOLD, ACTIVE_CONFIG, ACTIVE_PREFIX, ACTIVE_RATE, CHANNEL_RW_MASKS,
     COMMIT, CONFIG, CONTROL, COUNT_ACQ_NO_PILOT, COUNT_ACQ_SPLIT, COUNT_ACQ_SUCCESS,
     COUNT_LOCK_LOSS, COUNTER, COUNTERS, CREDIT, DEPTH, ERROR_COUNTERS, EVENT, EVENT_ACQ_DONE,
     EVENT_ACQ_FAILED, EVENT_COMMIT_ACCEPTED, EVENT_COMMIT_REJECTED, EVENT_ERROR, EVENT_LOCK_LOST,
@@ -164,7 +164,7 @@ async def test_header_matches_map(dut):
         "MCF_CH_NCO_FREQUENCY": NCO_FREQUENCY, "MCF_CH_NCO_CURRENT": NCO_CURRENT,
         "MCF_CH_CREDIT": CREDIT, "MCF_CH_EVENT": EVENT, "MCF_CH_ACTIVE_CONFIG": ACTIVE_CONFIG,
         "MCF_CH_ACTIVE_PREFIX": ACTIVE_PREFIX, "MCF_CH_ACTIVE_RATE": ACTIVE_RATE,
-        "MCF_CH_RING": RING, "MCF_CH_RESULT0": RESULT, "MCF_CH_COUNTER0": COUNTER,
+        "MCF_CH_RING": RING, "MCF_CH_CREDIT_ADD": CREDIT_ADD, "MCF_CH_RESULT0": RESULT, "MCF_CH_COUNTER0": COUNTER,
         "MCF_CH_BASE": 0x1000, "MCF_CH_STRIDE": 0x100, "MCF_PILOT_BASE": 0x2000,
         "MCF_PILOT_STRIDE": 0x100, "MCF_PILOT_TRACK0": 0x80,
         "MCF_STATUS_REASON_SHIFT": STATUS_REASON_SHIFT,
@@ -179,7 +179,10 @@ async def test_header_matches_map(dut):
         "MCF_REASON_RATE": REASON_RATE, "MCF_REASON_MEMORY": REASON_MEMORY,
         "MCF_REASON_PENDING": REASON_PENDING, "MCF_REASON_DRAINING": REASON_DRAINING,
         "MCF_COUNT_ACQ_SUCCESS": COUNT_ACQ_SUCCESS, "MCF_COUNT_LOCK_LOSS": COUNT_LOCK_LOSS,
-        "MCF_COUNTERS": COUNTERS,
+        "MCF_COUNTERS": COUNTERS, "MCF_RESERVE_TIMEOUT_RESET": RESERVE_TIMEOUT_RESET,
+        "MCF_CREDIT_ADD_MASK": 0x1FF, "MCF_ACQ_DETECT_FRACTION": 8,
+        "MCF_ACQ_SPLIT_FRACTION": 16, "MCF_RESULT_ERROR": 2, "MCF_RESULT1_DELTA_FRACTION": 13,
+        "MCF_RESULT2_FRACTION": 28,
     }
     for name, value in expected.items():
         assert name in defines, f"{name} missing from the header"
@@ -194,16 +197,16 @@ async def test_reset_values(dut):
     expected_globals = {
         ID: ID_VALUE, PARAMS: NUM_CHANNELS | (NUM_RETENTION << 8) | (TOTAL_GRANULES << 16),
         CONTROL: 0, IRQ_ENABLE: 0, IRQ_STATUS: 0, FREE_GRANULES: TOTAL_GRANULES,
-        TOTAL_RATE: 0, RESERVE_TIMEOUT: 0x1000, PERF_READY: 0, PERF_BUSY: 0,
+        TOTAL_RATE: 0, RESERVE_TIMEOUT: RESERVE_TIMEOUT_RESET, PERF_READY: 0, PERF_BUSY: 0,
     }
     for address, value in expected_globals.items():
         got = await env.read_ok(address)
         assert got == value, f"0x{address:04x} reads 0x{got:x}, reset value 0x{value:x}"
-    assert int(dut.reserve_timeout.value) == 0x1000
+    assert int(dut.reserve_timeout.value) == RESERVE_TIMEOUT_RESET
     assert int(dut.irq.value) == 0
     assert int(dut.acquisition_config.value) == 0
     assert int(dut.tracking_config.value) == 0
-    offsets = list(range(0, 0x50, 4)) + list(range(RESULT, RESULT + 32, 4)) + \
+    offsets = list(range(0, CREDIT_ADD + 4, 4)) + list(range(RESULT, RESULT + 32, 4)) + \
         list(range(COUNTER, COUNTER + 4 * COUNTERS, 4))
     for channel in range(NUM_CHANNELS):
         for offset in offsets:
@@ -215,15 +218,7 @@ async def test_reset_values(dut):
 
     # Active tables are cleared as well
     for channel in range(NUM_CHANNELS):
-        for index in range(TABLE_ENTRIES):
-            await RisingEdge(dut.clk)
-            dut.table_read_valid.value = 1
-            dut.table_read_channel.value = channel
-            dut.table_read_index.value = index
-            await RisingEdge(dut.clk)
-            dut.table_read_valid.value = 0
-            await ReadOnly()
-            assert int(dut.table_read_data.value) == 0
+        assert await read_active_table(env, channel) == [0] * TABLE_ENTRIES
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
@@ -237,7 +232,7 @@ async def test_register_access(dut):
         for offset in CHANNEL_RW_MASKS:
             model[channel_address(channel, offset)] = 0
     model[IRQ_ENABLE] = 0
-    model[RESERVE_TIMEOUT] = 0x1000
+    model[RESERVE_TIMEOUT] = RESERVE_TIMEOUT_RESET
     masks = {address: CHANNEL_RW_MASKS[address & 0xFF] for address in model
              if address >= 0x1000}
     masks[IRQ_ENABLE] = 0x7F
@@ -274,7 +269,8 @@ async def test_register_access(dut):
         await env.write_ok(address, rng.getrandbits(32))
         assert await env.read_ok(address) == before
     assert await env.read_ok(CONTROL) == 0
-    read_only_channel = [STATUS, NCO_CURRENT, ACTIVE_CONFIG, ACTIVE_PREFIX, ACTIVE_RATE, RING] + \
+    read_only_channel = [STATUS, NCO_CURRENT, ACTIVE_CONFIG, ACTIVE_PREFIX, ACTIVE_RATE, RING,
+                         CREDIT_ADD] + \
         [RESULT + 4 * k for k in range(8)] + [COUNTER + 4 * k for k in range(COUNTERS)]
     for channel in rng.sample(range(NUM_CHANNELS), 4):
         for offset in read_only_channel:
@@ -298,6 +294,20 @@ async def test_register_access(dut):
         await env.write_ok(channel_address(channel, CREDIT), value, 0xE)
         await ClockCycles(dut.clk, 2)
         assert env.pulses.credit_loads[loads_before:] == [(channel, value & 0xFF)]
+
+    # CREDIT_ADD takes nine bits, and a lane not written counts as zero
+    expected_adds = []
+    adds_before = len(env.pulses.credit_adds)
+    for channel in range(NUM_CHANNELS):
+        for strobe in (0xF, 0x1, 0x2, 0x3, 0xC):
+            value = rng.getrandbits(32)
+            await env.write_ok(channel_address(channel, CREDIT_ADD), value, strobe)
+            if strobe & 0x3:
+                expected_adds.append((channel, value & lane_mask(strobe) & 0x1FF))
+        assert await env.read_ok(channel_address(channel, CREDIT_ADD)) == 0
+    await ClockCycles(dut.clk, 2)
+    assert env.pulses.credit_adds[adds_before:] == expected_adds
+    assert not env.pulses.credit_loads[loads_before + 1:], "CREDIT_ADD loaded the count"
 
     # Live state of the other units
     frequencies = [rng.getrandbits(32) for _ in range(NUM_CHANNELS)]
@@ -335,26 +345,38 @@ async def test_register_access(dut):
         got = await env.read_ok(table_address(channel, index))
         assert got == value, f"table {channel}/{index} reads 0x{got:x}, model 0x{value:x}"
 
-    # Results written by the estimator
+    # RESULT 0 and 1 come from the acquisition port, RESULT 2 from the tracking
+    # port, both in one cycle; 3 to 7 read 0
     results = {}
-    for _ in range(60):
-        channel, index, value = rng.randrange(NUM_CHANNELS), rng.randrange(8), rng.getrandbits(32)
+    for _ in range(80):
+        channel, index, value = rng.randrange(NUM_CHANNELS), rng.randrange(2), rng.getrandbits(32)
+        error_channel, error_value = rng.randrange(NUM_CHANNELS), rng.getrandbits(32)
+        acquisition = rng.random() < 0.7
+        error = rng.random() < 0.5
         await RisingEdge(dut.clk)
-        dut.result_write_valid.value = 1
+        dut.result_write_valid.value = int(acquisition)
         dut.result_write_channel.value = channel
         dut.result_write_index.value = index
         dut.result_write_value.value = value
-        results[(channel, index)] = value
+        dut.error_write_valid.value = int(error)
+        dut.error_write_channel.value = error_channel
+        dut.error_write_value.value = error_value
+        if acquisition:
+            results[(channel, index)] = value
+        if error:
+            results[(error_channel, 2)] = error_value
     await RisingEdge(dut.clk)
     dut.result_write_valid.value = 0
+    dut.error_write_valid.value = 0
     for channel in range(NUM_CHANNELS):
         for index in range(8):
             got = await env.read_ok(channel_address(channel, RESULT + 4 * index))
-            assert got == results.get((channel, index), 0)
+            assert got == results.get((channel, index), 0), \
+                f"RESULT {index} of channel {channel} reads 0x{got:x}"
 
 
 UNMAPPED_FIXED = [0x0028, 0x002C, 0x0FFC, 0x0100, 0x0800] + \
-    [channel_address(c, o) for c in (0, 7, 15) for o in (0x50, 0x54, 0x58, 0x5C, 0xC8, 0xFC)] + \
+    [channel_address(c, o) for c in (0, 7, 15) for o in (0x54, 0x58, 0x5C, 0xC8, 0xFC)] + \
     [0x2000 + 0x100 * c + o for c in (0, 9, 15) for o in (0xC0, 0xC4, 0xFC)] + \
     [0x3000, 0x3028, 0x4000, 0x5128, 0x8000, 0xF02C, 0xFFFC]
 
@@ -365,7 +387,7 @@ def mapped(address):
     if block == 0:
         return channel == 0 and offset <= 0x24
     if block == 1:
-        return channel < NUM_CHANNELS and (offset <= 0x4C or 0x60 <= offset <= 0xC4)
+        return channel < NUM_CHANNELS and (offset <= CREDIT_ADD or 0x60 <= offset <= 0xC4)
     if block == 2:
         return channel < NUM_CHANNELS and offset <= 0xBC
     return False
@@ -416,6 +438,7 @@ async def test_unmapped_slverr(dut):
     assert before == after
     assert not env.ingress.commits
     assert not env.pulses.frequency_writes and not env.pulses.credit_loads
+    assert not env.pulses.credit_adds
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
@@ -1002,17 +1025,29 @@ async def test_ring_size(dut):
 
 
 async def read_active_table(env, channel):
+    """Acquisition entries through the acquisition port, tracking ones through the
+    tracking port."""
     dut = env.dut
     values = []
     for index in range(TABLE_ENTRIES):
         await RisingEdge(dut.clk)
-        dut.table_read_valid.value = 1
-        dut.table_read_channel.value = channel
-        dut.table_read_index.value = index
+        if index < ACQ_ENTRIES:
+            dut.table_read_valid.value = 1
+            dut.table_read_channel.value = channel
+            dut.table_read_index.value = index
+        else:
+            dut.tracking_table_read_valid.value = 1
+            dut.tracking_table_read_channel.value = channel
+            dut.tracking_table_read_index.value = index - ACQ_ENTRIES
+        await ReadOnly()
+        if index < ACQ_ENTRIES:
+            assert int(dut.table_read_ready.value) == 1
         await RisingEdge(dut.clk)
         dut.table_read_valid.value = 0
+        dut.tracking_table_read_valid.value = 0
         await ReadOnly()
-        values.append(int(dut.table_read_data.value))
+        data = dut.table_read_data if index < ACQ_ENTRIES else dut.tracking_table_read_data
+        values.append(int(data.value))
     await RisingEdge(dut.clk)
     return values
 
@@ -1104,6 +1139,148 @@ async def test_apply_and_copy(dut):
     raises = [c for _, c in env.pulses.epoch_raises[5:]]
     assert raises == [1], f"epoch raises {raises}"
     assert await env.read_ok(channel_address(1, ACTIVE_CONFIG)) == 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_table_read_ports(dut):
+    """The tracking port is served every cycle, the acquisition port waits for it."""
+    rng = random.Random(87)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+    channels = (0, 6, 11, 15)
+    for channel in channels:
+        s = valid_settings(rng, size=2, mode=1)
+        s.words[RATE] = 4096
+        await checker.program(channel, s, valid_table(rng, 2))
+        await checker.commit(channel, REASON_NONE)
+    await ClockCycles(dut.clk, 4 * 50 + 10)
+
+    acquisition = None
+    tracking_expected = None
+    acquisition_expected = None
+    acquisition_waits = 0
+    tracking_reads = 0
+    acquisition_reads = 0
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        if acquisition is None and rng.random() < 0.6:
+            acquisition = (rng.choice(channels), rng.randrange(ACQ_ENTRIES))
+        tracking = None
+        if rng.random() < 0.5:
+            tracking = (rng.choice(channels), rng.randrange(TABLE_ENTRIES - ACQ_ENTRIES))
+        dut.table_read_valid.value = int(acquisition is not None)
+        if acquisition is not None:
+            dut.table_read_channel.value = acquisition[0]
+            dut.table_read_index.value = acquisition[1]
+        dut.tracking_table_read_valid.value = int(tracking is not None)
+        if tracking is not None:
+            dut.tracking_table_read_channel.value = tracking[0]
+            dut.tracking_table_read_index.value = tracking[1]
+        await ReadOnly()
+
+        # Data of the requests taken in the previous cycle
+        if tracking_expected is not None:
+            got = int(dut.tracking_table_read_data.value)
+            assert got == tracking_expected, f"tracking read 0x{got:x}, table 0x{tracking_expected:x}"
+            tracking_reads += 1
+        if acquisition_expected is not None:
+            got = int(dut.table_read_data.value)
+            assert got == acquisition_expected, \
+                f"acquisition read 0x{got:x}, table 0x{acquisition_expected:x}"
+            acquisition_reads += 1
+
+        ready = int(dut.table_read_ready.value)
+        assert ready == int(tracking is None), "acquisition ready does not follow the tracking port"
+        tracking_expected = None
+        acquisition_expected = None
+        if tracking is not None:
+            tracking_expected = checker.tables[tracking[0]][ACQ_ENTRIES + tracking[1]]
+        if acquisition is not None:
+            if ready:
+                acquisition_expected = checker.tables[acquisition[0]][acquisition[1]]
+                acquisition = None
+            else:
+                acquisition_waits += 1
+    await RisingEdge(dut.clk)
+    dut.table_read_valid.value = 0
+    dut.tracking_table_read_valid.value = 0
+    assert tracking_reads > 1000 and acquisition_reads > 800 and acquisition_waits > 500
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
+async def test_table_traffic(dut):
+    """Host table reads and one-lane writes run beside commit checks and copies, which
+    share the shadow table's read port with them."""
+    rng = random.Random(77)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+    committed = list(range(8))
+    free_running = list(range(8, NUM_CHANNELS))
+    shadow = {(c, i): 0 for c in free_running for i in range(TABLE_ENTRIES)}
+    in_flight = {}
+    applied = {}
+    stop = {"now": False}
+    counts = {"writes": 0, "reads": 0, "partial": 0}
+
+    async def writer():
+        while not stop["now"]:
+            key = (rng.choice(free_running), rng.randrange(TABLE_ENTRIES))
+            value = rng.getrandbits(32)
+            strobe = rng.choice([0x1, 0x2, 0x3, 0xF, 0x1, 0x2])
+            new = ((shadow[key] & ~lane_mask(strobe)) | (value & lane_mask(strobe))) & 0xFFF
+            in_flight[key] = new
+            await env.write_ok(table_address(*key), value, strobe)
+            shadow[key] = new
+            del in_flight[key]
+            counts["writes"] += 1
+            counts["partial"] += int(strobe in (0x1, 0x2))
+
+    async def reader():
+        while not stop["now"]:
+            key = (rng.choice(free_running), rng.randrange(TABLE_ENTRIES))
+            allowed = {shadow[key], in_flight.get(key, shadow[key])}
+            got = await env.read_ok(table_address(*key))
+            allowed.update({shadow[key], in_flight.get(key, shadow[key])})
+            assert got in allowed, f"table {key} reads 0x{got:x}, expected one of {allowed}"
+            counts["reads"] += 1
+
+    writer_task = cocotb.start_soon(writer())
+    reader_task = cocotb.start_soon(reader())
+    for step in range(40):
+        channel = rng.choice(committed)
+        if env.ingress.pending[channel] is not None:
+            env.ingress.start_mark(channel)
+            await ClockCycles(dut.clk, 4)
+            applied[channel] = checker.tables[channel][:]
+            continue
+        s = valid_settings(rng, size=1, mode=rng.randrange(2))
+        s.words[PREFIX] = 16
+        s.words[RATE] = 4096
+        s.words[DEPTH] = 64
+        await checker.program(channel, s, valid_table(rng, 1))
+        env.ingress.free = TOTAL_GRANULES
+        immediate = not env.ingress.enabled[channel]
+        await checker.commit(channel, REASON_NONE)
+        await ClockCycles(dut.clk, 4)
+        if immediate:
+            applied[channel] = checker.tables[channel][:]
+    stop["now"] = True
+    await writer_task
+    await reader_task
+    for channel in committed:
+        if env.ingress.pending[channel] is not None:
+            env.ingress.start_mark(channel)
+            applied[channel] = checker.tables[channel][:]
+    await ClockCycles(dut.clk, 8 * 50 + 20)
+    for channel, table in applied.items():
+        assert await read_active_table(env, channel) == table, f"active table {channel}"
+    for channel in free_running:
+        for index in range(TABLE_ENTRIES):
+            assert await env.read_ok(table_address(channel, index)) == shadow[(channel, index)]
+    dut._log.info("table traffic: %s, %d applies", counts, len(env.ingress.applies))
+    assert counts["partial"] > 50 and counts["reads"] > 200
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog

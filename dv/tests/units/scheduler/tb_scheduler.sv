@@ -22,6 +22,9 @@ module tb_scheduler #(
     input  logic                                  credit_load_valid,
     input  logic [            `MCF_CHANNEL_W-1:0] credit_load_channel,
     input  logic [             `MCF_CREDIT_W-1:0] credit_load_value,
+    input  logic                                  credit_add_valid,
+    input  logic [            `MCF_CHANNEL_W-1:0] credit_add_channel,
+    input  logic [         `MCF_CREDIT_ADD_W-1:0] credit_add_value,
     output logic [NUM_CHANNELS*`MCF_CREDIT_W-1:0] credit_count,
 
     input logic                      apply_valid,
@@ -75,6 +78,7 @@ module tb_scheduler #(
 
     output logic [               NUM_RETENTION-1:0] retention_owned,
     output logic [NUM_RETENTION*`MCF_CHANNEL_W-1:0] retention_owner,
+    output logic [               NUM_RETENTION-1:0] retention_aborted,
 
     output logic                      credit_overflow_valid,
     output logic [`MCF_CHANNEL_W-1:0] credit_overflow_channel,

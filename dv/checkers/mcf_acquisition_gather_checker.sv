@@ -1,0 +1,127 @@
+`include "mcf_defs.vh"
+
+// Assertions of the gather: triple handshake and framing, reads, reservations
+module mcf_acquisition_gather_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                             start_valid,
+    input logic                             start_ready,
+    input logic [  `MCF_RETENTION_ID_W-1:0] start_buffer,
+    input logic [       `MCF_ACQ_INDEX_W:0] start_pilots,
+    input logic                             done_valid,
+    input logic [  `MCF_RETENTION_ID_W-1:0] done_buffer,
+    input logic                             table_read_valid,
+    input logic                             table_read_ready,
+    input logic [   `MCF_ACQ_INDEX_W-1:0]   table_read_index,
+    input logic                             read_valid,
+    input logic [  `MCF_RETENTION_ID_W-1:0] read_buffer,
+    input logic [`MCF_RETENTION_ADDR_W-1:0] read_address,
+
+    input logic                      acq_valid,
+    input logic                      acq_ready,
+    input logic                      acq_first,
+    input logic                      acq_last,
+    input logic [  2*`MCF_EST_W-1:0] acq_lower,
+    input logic [  2*`MCF_EST_W-1:0] acq_peak,
+    input logic [  2*`MCF_EST_W-1:0] acq_upper,
+    input logic [`MCF_EST_EXP_W-1:0] acq_exponent,
+    input logic [               2:0] acq_order,
+    input logic                      acq_doubled,
+    input logic [`MCF_EST_TAG_W-1:0] acq_tag,
+
+    // Internal state
+    input logic                          active_reg,
+    input logic [`MCF_RETENTION_ID_W-1:0] buffer_reg,
+    input logic [                    1:0] size_reg,
+    input logic                          doubled_reg,
+    input logic [     `MCF_ACQ_INDEX_W:0] pilots_reg,
+    input logic [                    3:0] reserved_reg,
+    input logic [                    2:0] position_count,
+    input logic                          fetched_valid_reg
+);
+
+  localparam int OUTPUT_DEPTH = 8;
+  localparam int POSITION_DEPTH = 4;
+
+  // Starts only into an idle gather, and one done per start, for its buffer
+  assert_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> start_ready);
+
+  assert_start_pilots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> start_pilots != '0 && start_pilots <= 32);
+
+  assert_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> !active_reg && done_buffer == buffer_reg);
+
+  // Table reads stay within the attempt's pilots
+  assert_table_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_read_valid |-> active_reg && {1'b0, table_read_index} < pilots_reg);
+
+  // Reads stay in the spectrum of the buffer: the upper half at Q = 1
+  wire [11:0] words = 12'd256 << size_reg;
+
+  assert_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> read_buffer == buffer_reg && {1'b0, read_address} < words &&
+      (doubled_reg || {1'b0, read_address} >= (words >> 1)));
+
+  // Reservations cover the output queue and the position queue
+  assert_output_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_reg <= OUTPUT_DEPTH);
+
+  assert_position_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(position_count) + int'(fetched_valid_reg) <= POSITION_DEPTH);
+
+  // Triple handshake, payload held while stalled
+  assert_triple_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && !acq_ready |=> acq_valid && $stable(
+      {acq_first, acq_last, acq_lower, acq_peak, acq_upper, acq_exponent, acq_order, acq_doubled, acq_tag}
+  ));
+
+  // Exponents stay in the range the alignment gives
+  assert_exponent_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid |-> $signed(acq_exponent) >= -20 && $signed(acq_exponent) <= 12);
+
+  // Requests are framed by first and last and hold P triples each
+  int pilots_queue[$];
+  int triple_count;
+  logic in_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilots_queue.delete();
+      triple_count <= 0;
+      in_request <= 1'b0;
+    end else begin
+      if (start_valid && start_ready) begin
+        pilots_queue.push_back(int'(start_pilots));
+      end
+      if (acq_valid && acq_ready) begin
+        assert (acq_first == !in_request)
+        else $error("triple framing broken: first %0b in request %0b", acq_first, in_request);
+        if (acq_last) begin
+          assert (pilots_queue.size() != 0 && pilots_queue[0] == (acq_first ? 1 : triple_count + 1))
+          else $error("request of %0d triples", acq_first ? 1 : triple_count + 1);
+          if (pilots_queue.size() != 0) begin
+            void'(pilots_queue.pop_front());
+          end
+          triple_count <= 0;
+          in_request <= 1'b0;
+        end else begin
+          triple_count <= acq_first ? 1 : triple_count + 1;
+          in_request <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind mcf_acquisition_gather mcf_acquisition_gather_checker u_checker (.*);

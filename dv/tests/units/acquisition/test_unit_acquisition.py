@@ -1,0 +1,25 @@
+"""Acquisition unit testbenches: the gather alone, and the controller with the search and the estimator."""
+
+from pathlib import Path
+
+import cocotb_build
+
+HERE = Path(__file__).parent
+RTL = cocotb_build.RTL
+
+
+def test_gather():
+    sources = cocotb_build.filelist("retention") + [RTL / "mcf_window_taps.v",
+                                                    RTL / "mcf_acquisition_gather.v"]
+    cocotb_build.run("acquisition_gather", "mcf_acquisition_gather_harness", sources, ["test_gather"],
+                     HERE, extra_sources=[HERE / "mcf_acquisition_gather_harness.v"])
+
+
+def test_acquisition():
+    sources = cocotb_build.filelist("retention", "search", "estimator", "acquisition")
+    cocotb_build.run("acquisition", "mcf_acquisition_harness", sources, ["test_acquisition"], HERE,
+                     extra_sources=[HERE / "mcf_acquisition_harness.v"])
+
+
+def test_top_smoke():
+    cocotb_build.run("acquisition_top", "mcf_top", cocotb_build.filelist("mcf_top"), ["test_top_smoke"], HERE)

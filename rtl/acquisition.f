@@ -1,0 +1,3 @@
+rtl/mcf_window_taps.v
+rtl/mcf_acquisition_gather.v
+rtl/mcf_acquisition.v

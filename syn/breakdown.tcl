@@ -1,0 +1,66 @@
+# Cell and area breakdown of one unit of mcf_top by submodule instance
+#
+# Maps the unit named by SYNTH_UNIT (for example u_fft) with its hierarchy
+# kept, so the figures add up to a little more than the flattened map of
+# make synth, which also optimizes across submodule boundaries. SYNTH_DIR and
+# SYNTH_LIBS are those of make synth, which must have run first.
+yosys -import
+
+set synth_dir $::env(SYNTH_DIR)
+set liberty_files $::env(SYNTH_LIBS)
+set unit $::env(SYNTH_UNIT)
+set platform_dir $::env(FLOW_HOME)/platforms/asap7
+set clock_period 2034
+set macro_bits 4096
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set synth_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v]
+
+set liberty_args {}
+set dont_use_args {}
+foreach lib $liberty_files {
+  lappend liberty_args -liberty $lib
+}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+
+read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+    --top mcf_top -I rtl -f rtl/mcf_top.f
+setattr -unset init
+hierarchy -check -top mcf_top
+
+# RAMs over the threshold are macros of zero cell area, as in make synth
+yosys proc {mcf_ram_1r1w$*}
+memory_collect {mcf_ram_1r1w$*}
+foreach memory [tee -q -s result.string select -list t:\$mem_v2] {
+  set module [string range $memory 0 [expr {[string first "/" $memory] - 1}]]
+  set cell [string range $memory [expr {[string first "/" $memory] + 1}] end]
+  set depth [rtlil::get_param -uint $module $cell SIZE]
+  set width [rtlil::get_param -uint $module $cell WIDTH]
+  if {$depth * $width > $macro_bits} {
+    blackbox $module
+  }
+}
+
+set top [lindex [tee -q -s result.string select -list-mod "*\$mcf_top.$unit"] 0]
+hierarchy -top $top
+synth -top $top -run :fine {*}$synth_args
+synth -top $top -run fine: {*}$synth_args
+chformal -remove
+delete t:\$print
+opt -purge
+
+techmap -map $platform_dir/yoSys/cells_latch_R.v
+dfflibmap {*}$liberty_args {*}$dont_use_args
+opt
+setundef -zero
+
+set constraint_file [open $synth_dir/abc_breakdown_$unit.constr w]
+puts $constraint_file "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraint_file "set_load 3.898"
+close $constraint_file
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$liberty_args {*}$dont_use_args \
+    -constr $synth_dir/abc_breakdown_$unit.constr -D $clock_period
+opt_clean -purge
+
+tee -o $synth_dir/breakdown_$unit.txt stat -top $top {*}$liberty_args
