@@ -37,9 +37,23 @@ The block in one picture
                                                +-----+------+
                                                      v
                                                +------------+
-                                  m_axis <-----|   window   |
-                                               |  combiner  |
-                                               +------------+
+                                  m_axis <--+--|   window   |
+                                            |  |  combiner  |
+                                            |  +------------+
+                                            v
+                                     +-------------+    +------------------+
+                                     |  tracking   |    | acquisition:     |<-- retention
+                                     |  capture    |    | coarse search,   |    buffers
+                                     +------+------+    | gather           |
+                                            |           +--------+---------+
+                                            v triples            v triples
+                                     +------------------------------------+
+                                     | fine estimator, one shared divider |
+                                     +-----------------+------------------+
+                                                       v estimates
+                                     +------------------------------------+
+                                     | tracking loop: states, PI, lock    |---> NCO
+                                     +------------------------------------+
 
    s_axil <--> registers (shadow configuration, pilot tables, counters, irq)
 
@@ -122,7 +136,13 @@ cycle after its last word. Dispatch takes a credit and reserves N/2 words of
 the reorder store.
 
 The deadline floor guards the other channels against a consumer that
-withheld credits. The retention owner grants, reserves, releases and aborts
+withheld credits. Each queue entry carries a backlog flag, set when the
+record arrives while its channel has no credit. When the count leaves zero
+the floor is set to now plus E of the oldest waiting record, and only
+flagged records take it and raise it, so a conforming channel keeps its own
+deadlines even when its start marks come early. Credit returns, CREDIT_ADD
+writes and record starts of one channel in one cycle are summed into one
+limited update. The retention owner grants, reserves, releases and aborts
 buffers, and it never lets a buffer be freed while a job of it is still in
 the FFT.
 
@@ -188,7 +208,7 @@ the RAM and a record leaves in exactly N/2 cycles.
 
 The combiner aligns every bin to the record's output scale with 12 extra
 fraction bits, so no tag mix loses precision. It applies the integer
-binomial taps C(2M, M-|m|) by shift and add on symmetric pairs, multiplies
+binomial taps ``C(2M, M-|m|)`` by shift and add on symmetric pairs, multiplies
 once by the normalization constant, and rounds to 24 bits. The block
 exponent is the frame's peak bit minus 20 minus the job's shift.
 
@@ -199,3 +219,71 @@ The AXI4-Lite slave has one outstanding read and one outstanding write.
 Commits are checked sequentially by ``mcf_commit_check``, which walks the
 shadow pilot table, sums the other channels' rates and computes the ring
 size without a divide. Event counters are 16-bit saturating flops.
+
+The pilot tables are two 768 x 12 RAMs, the shadow one for the host and the
+commit check, and the active one for the hardware. An apply copies the
+channel's 48 entries through the shadow's read port after the check, and a
+host write of a single byte lane reads the entry first, because the macros
+have no write mask. The active table has two readers, the tracking capture,
+which is never refused, and the acquisition, which waits a cycle when both
+meet. The commit reaches the ingress through a register, and the beats pass
+one more input register with it, so a commit still lands between the same
+two beats as before and the long path from the commit check into the token
+buckets is cut.
+
+Acquisition
+-----------
+
+When a Q = 1 pass completes, ``mcf_acquisition`` queues the buffer by age.
+The coarse search (``mcf_coarse_search``) reads the pilot positions into
+flops and then walks the Q-grid window of each pilot as runs of buffer
+words, two bins per cycle. Each bin of a word goes to its own lane, which
+forms the magnitude with a 14-stage CORDIC (``mcf_magnitude``), scales it by
+the bin's tag and adds it into a per-shift sum RAM of 65 entries, with
+forwarding for back-to-back hits on one shift. A pass over both lanes then
+finds the peak and its neighbors, and a short pipeline applies the split and
+DETECT rules with exact products. For 17 pilots, D = 8 and N = 512 the search
+takes 212 cycles at Q = 1 and 377 at Q = 2.
+
+A split sends the buffer back to the scheduler for the odd pass, after
+which the search runs again at Q = 2. A found peak goes to the gather
+(``mcf_acquisition_gather``), which reads the 2QM + 3 Q-grid bins around
+each pilot through the buffer's second read port, aligns them to the
+largest tag of the triple, and forms the three windowed bins with six copies
+of the combiner's tap arithmetic. Search and gather can work on two
+different buffers at once. For 17 pilots, D = 8 and N = 256 with the Hanning
+window an attempt takes 391 cycles from the end of the Q = 1 pass to the
+write-back, and about 1,130 cycles when it needs the odd pass.
+
+Fine estimator
+--------------
+
+``mcf_fine_estimator`` takes triples from the acquisition and from the
+tracking capture in a fixed four-cycle frame, two cycles for each source, so
+neither can hold the other back. Each triple is normalized by its headroom,
+its three magnitudes are formed by two CORDIC units, and the weight A^2 is
+kept as a 20-bit mantissa with its own exponent. One divider (``mcf_divider``,
+25 cycles) serves the side ratios of every pilot and the final weighted
+quotients, and the divider's tag carries the per-pilot data. The Hanning
+window at Q = 2 takes the two-neighbor closed form, every other case the
+21-point table of ``mcf_inverse_table``. The estimate leaves 87 cycles after
+the request's last triple.
+
+Tracking
+--------
+
+``mcf_track_capture`` watches the output handshakes. A tracking record's
+beats pass an 11-cycle delay line while the channel's tracking positions are
+read one per cycle, and one pointer then picks the peak and neighbor bins as
+the beats go by. Pilots at bins 0 and N - 1 are completed from the record's
+first and last beats. Triples wait in two RAMs with room for two records, so
+the output is never stalled.
+
+``mcf_track_loop`` holds the channel states and the PI contexts of all 16
+channels in flops. An estimate is checked against generation, epoch and
+state in the cycle it arrives, and an epoch raise that the loop has issued
+counts as done even before the derotator shows it. Accepted estimates wait
+in a four-entry queue for one sequential datapath with registered
+multiplies, which writes the NCO and RESULT 2 nine cycles later. The loop is
+the only writer of the derotator's estimate port, so a write-back, a loop
+update and a loss of lock can never meet there.

@@ -223,7 +223,7 @@ term 2,458 cycles is 5 us. Deadlines are kept modulo 2^24 and compared as
 signed 24-bit differences.
 
 Each accepted symbol is normalized for the FFT. Its peak is the largest
-value of |I| and |Q| over its N useful samples. Its shift is
+value of ``|I|`` and ``|Q|`` over its N useful samples. Its shift is
 s = 15 - msb(peak), limited to 0..15 (15 for a zero peak), where msb is the
 index of the highest set bit. The shift enters the record's block exponent,
 so it is invisible in the output except through rounding.
@@ -302,9 +302,9 @@ of 2. The block forms it in the frequency domain as
 Y(k) = sum for m = -M..M of c_m X(k+m), with c_0 = 1 and
 c_(+-m) = (-1)^m a_m / 2, indices taken modulo N (the cyclic-shift identity).
 
-The block exponent is chosen per record so that the largest |I| or |Q| of the
+The block exponent is chosen per record so that the largest ``|I|`` or ``|Q|`` of the
 unwindowed bins X(k) divided by 2^e lies in [2^20, 2^21). The windowed bins
-then fit in 24 bits for every order, because the sum of |c_m| is below 4. A
+then fit in 24 bits for every order, because the sum of ``|c_m|`` is below 4. A
 record whose bins are all zero carries e = -20 - s, with s the symbol's
 shift.
 
@@ -330,7 +330,9 @@ host writes CREDIT_ADD, which adds a signed amount to the count in one step
 
    amount = free slots - credits returned since the reset + records received since the reset
 
-which the equalizer reports as one set of counts. The credits it returned
+which the equalizer reports as one set of counts. Its free slots are the
+slots whose credit the block has accepted, so a slot freed while its credit
+transfer still waits for ``s_axis_credit_tready`` is not yet free. The credits it returned
 since the reset are in the block's count, and every record it received took
 one of them, so the amount is exactly the credits the reset voided. It does
 not change when a credit is returned or a record arrives, so a transfer or
@@ -695,7 +697,7 @@ outcome:
    Y_i(s) = sum for m = -M..M of c_m X_Q(k_i + s + Q m),   s = -1, 0, +1
 
 with the window coefficients c_m of `Output records`_. Their magnitudes are
-A_i = |Y_i(0)|, U_i = |Y_i(+1)| and L_i = |Y_i(-1)|, formed with a relative
+``A_i = |Y_i(0)|``, ``U_i = |Y_i(+1)|`` and ``L_i = |Y_i(-1)|``, formed with a relative
 error below 2^-14. The weights are W_i = A_i^2, and W = sum of W_i. If W = 0
 the attempt fails as no pilot.
 
@@ -806,15 +808,16 @@ keeps the lock state, F is written to the NCO as a pending frequency
 without raising the epoch, and RESULT 2 is written with eps in spacings.
 Because eps refers to each record's own frequency, records that were in
 flight while F changed do not count the error twice. In spacings, eps is
-eps x N / 2^32, so the error is small when |eps| < SMALL x 2^(8 - c) and
-large when |eps| > LARGE x 2^(8 - c).
+eps x N / 2^32, so the error is small when ``|eps| < SMALL x 2^(8 - c)`` and
+large when ``|eps| > LARGE x 2^(8 - c)``.
 
 * A tracking channel becomes locked after LOCK_COUNT consecutive small
-  errors (LOCKED event). LOCK_COUNT = 0 acts as 1.
+  errors (LOCKED event). The commit check keeps LOCK_COUNT and LOSS_COUNT
+  at 1 or more.
 * A tracking or locked channel loses lock when, in one estimate, a pilot's
   neighbor is above its peak (U_i > A_i or L_i > A_i, an offset beyond half
   a spacing), or every A_i is below 16 x FLOOR, or after LOSS_COUNT
-  consecutive large errors (LOSS_COUNT = 0 acts as 1). The loop is not
+  consecutive large errors. The loop is not
   updated by that estimate. The channel returns to acquiring, its NCO
   receives the loop output F once more as a pending frequency, with the
   epoch raised, LOCK_LOSS counts and EVENT.LOCK_LOST is set. A host

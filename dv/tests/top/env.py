@@ -5,7 +5,7 @@ import os
 import random
 import sys
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import warnings
@@ -67,6 +67,15 @@ STATUS_PENDING = 1 << 0
 STATUS_CHECKING = 1 << 1
 STATUS_DRAINING = 1 << 5
 STATUS_ENABLED = 1 << 8
+STATUS_STATE_SHIFT = 6
+
+EVENT_COMMIT_ACCEPTED = 1 << 0
+EVENT_COMMIT_REJECTED = 1 << 1
+EVENT_ACQ_DONE = 1 << 2
+EVENT_ACQ_FAILED = 1 << 3
+EVENT_LOCKED = 1 << 4
+EVENT_LOCK_LOST = 1 << 5
+EVENT_ERROR = 1 << 6
 
 
 def watchdog(cycles):
@@ -506,8 +515,9 @@ class Scoreboard:
     Channel check modes: "exact" (records are the model's accepted symbols, one for one, in
     order, bins within SQNR_LIMIT_DB), "subsequence" (records match an in-order subsequence of
     the framed symbols, for channels whose acceptance depends on policing or overrun timing; the
-    frequency must stay 0 there), and "order" (symbol numbers and count only, for automatic
-    channels whose NCO the block itself writes). latency_channels get the 2T + 5 us check.
+    frequency must stay 0 there), "order" (symbol numbers and count only), and "auto" (exact,
+    except that the frequency of each record is found among the words that the test noted as
+    pending, see AutoChannel). latency_channels get the 2T + 5 us check.
     """
 
     def __init__(self, model, log):
@@ -522,12 +532,23 @@ class Scoreboard:
         self.sqnr = []
         self.latency = []
         self.worst_margin = None
+        self.auto = {}
 
     def set_mode(self, channel, mode, latency=False):
         self.mode[channel] = mode
         self.model.channels[channel].police = mode != "subsequence"
-        if mode != "exact":
+        if mode not in ("exact", "auto"):
             self.model.channels[channel].expected.clear()
+        if mode == "auto":
+            channel_model = self.model.channels[channel]
+            state = AutoChannel(channel_model.frequency, channel_model.frequency_pending)
+            if not channel_model.restart:
+                state.phase_mark = channel_model.phase_mark
+                state.count_mark = channel_model.count_mark
+            self.auto[channel] = state
+            channel_model.frequency_pending = None
+        else:
+            self.auto.pop(channel, None)
         if latency:
             self.latency_channels.add(channel)
         else:
@@ -535,6 +556,7 @@ class Scoreboard:
 
     def reset(self):
         self.mode = {}
+        self.auto = {}
         self.latency_channels = set()
         self.records = [[] for _ in range(self.model.num_channels)]
         self.next_symbol = [0] * self.model.num_channels
@@ -565,7 +587,60 @@ class Scoreboard:
             self._error(f"{tag}: record with no accepted symbol left")
             return
         expected = channel_model.expected.popleft()
+        if mode == "auto":
+            self.auto[c].waiting.append((record, expected))
+            self.resolve(c)
+            return
         self.check(record, expected, tag)
+
+    def note_frequency(self, channel, value):
+        """A word became pending in the channel's NCO (host write or acquisition write-back)."""
+        self.auto[channel].candidates.append(value % mm.PHASE_MODULUS)
+        self.resolve(channel)
+
+    def resolve(self, channel):
+        """Check the waiting records of an auto channel in order, each against the frequency of
+        the record before it and every word noted since. The best match within SQNR_LIMIT_DB is
+        taken as the frequency the job used; a record that matches none waits for a later note."""
+        state = self.auto[channel]
+        while state.waiting:
+            record, expected = state.waiting[0]
+            sent = expected.sent
+            useful = sent.samples[sent.prefix:]
+            if expected.symbol == 0 or state.count_mark is None:
+                phase = 0
+            else:
+                distance = (expected.start_count - state.count_mark) % mm.PHASE_MODULUS
+                phase = (state.phase_mark + state.frequency * distance) % mm.PHASE_MODULUS
+            choices = [state.frequency] + state.candidates
+            best = None
+            for index, frequency in enumerate(choices):
+                bins, unwindowed = mm.record_spectrum(useful, frequency, phase, sent.prefix, expected.order)
+                sqnr = mm.sqnr_db(bins, record.value)
+                if best is None or sqnr > best[0]:
+                    best = (sqnr, index, bins, unwindowed)
+            sqnr, index, bins, unwindowed = best
+            state.best_sqnr = sqnr
+            if sqnr < SQNR_LIMIT_DB:
+                return
+            state.waiting.popleft()
+            frequency = choices[index]
+            if index:
+                state.candidates = state.candidates[index:]
+            state.frequency = frequency
+            state.phase_mark = phase
+            state.count_mark = expected.start_count
+            exponent, unwindowed_peak = mm.expected_exponent(unwindowed)
+            resolved = replace(expected, bins=bins, exponent=exponent, unwindowed_peak=unwindowed_peak, frequency=frequency)
+            state.frequencies.append((record.symbol, frequency))
+            self.check(record, resolved, f"channel {channel} record {record.symbol}")
+
+    def frequency_of(self, channel, symbol):
+        """The NCO word that the auto channel's record with this symbol number was found to use."""
+        for number, frequency in self.auto[channel].frequencies:
+            if number == symbol:
+                return frequency
+        return None
 
     def _match_subsequence(self, record, channel_model, tag):
         sent = channel_model.sent
@@ -621,9 +696,35 @@ class Scoreboard:
         return ok
 
     def missing(self, channel):
-        if self.mode.get(channel, "exact") != "exact":
+        if self.mode.get(channel, "exact") not in ("exact", "auto"):
             return 0
         return len(self.model.channels[channel].expected)
+
+    def unresolved(self, channel):
+        state = self.auto.get(channel)
+        return len(state.waiting) if state else 0
+
+
+@dataclass
+class AutoChannel:
+    """Derotation state of an automatic-mode channel as the scoreboard resolved it.
+
+    The block takes a pending word at whichever record job starts next, and for a write-back
+    that moment depends on the block's timing, so the scoreboard tries the words in order.
+    """
+
+    frequency: int = 0
+    pending: int = None
+    candidates: list = field(default_factory=list)
+    phase_mark: int = 0
+    count_mark: int = None
+    waiting: deque = field(default_factory=deque)
+    frequencies: list = field(default_factory=list)
+    best_sqnr: float = None
+
+    def __post_init__(self):
+        if self.pending is not None:
+            self.candidates.append(self.pending)
 
 
 @dataclass
@@ -693,13 +794,19 @@ class TopEnv:
         self.monitor = RecordMonitor(dut, seed + 1000)
         self.equalizer = Equalizer(self.credits, seed + 2000)
         self.scoreboard = Scoreboard(self.model, self.log)
-        self.source.listeners.append(self.model.beat)
-        self.model.accept_hook = lambda sent: self.scoreboard.mode.get(sent.channel, "exact") == "exact"
+        self.source.listeners.append(self._model_beat)
+        self.model.accept_hook = lambda sent: self.scoreboard.mode.get(sent.channel, "exact") in ("exact", "auto")
         self.credits.listeners.append(lambda cycle, channel, count: self.model.credit_transfer(channel, count))
         self.monitor.listeners.append(self._on_record)
         self.setups = {}
         self.axil = None
         dut.rst_n.value = 0
+
+    def _model_beat(self, cycle, channel, data, user):
+        sent = self.model.beat(cycle, channel, data, user)
+        if sent is not None and sent.accepted:
+            self.model.channels[channel].expected[-1].sent = sent
+        return sent
 
     def _on_record(self, record):
         self.equalizer.on_record(record)
@@ -813,10 +920,56 @@ class TopEnv:
         """Host NCO write. The model takes it at the channel's next accepted symbol, so call it only
         while the channel has no symbol posted and not yet dispatched (for example after its last
         record arrived and before its next symbol's last beat)."""
+        if self.scoreboard.mode.get(channel) == "auto":
+            await self.write(channel_base(channel) + CH_NCO_FREQUENCY, value)
+            self.scoreboard.note_frequency(channel, value)
+            return
         if self.model.channels[channel].expected:
             raise AssertionError(f"channel {channel}: frequency write with records still outstanding")
         await self.write(channel_base(channel) + CH_NCO_FREQUENCY, value)
         self.model.channels[channel].host_frequency(value)
+
+    async def commit_config(self, channel, setup, expect_reason=mm.REASON_NONE, timeout=400):
+        """Commit a change of CONFIG alone: the other shadow registers and the shadow pilot table
+        still hold what configure() wrote for the same setup. Returns STATUS."""
+        base = channel_base(channel)
+        config_word = int(setup.enable) | (setup.mode << 1) | (setup.size << 2) | (setup.order << 4)
+        await self.write(base + CH_CONFIG, config_word)
+        await self.write(base + CH_COMMIT, 1)
+        for _ in range(timeout):
+            status = await self.read(base + CH_STATUS)
+            if not status & STATUS_CHECKING:
+                break
+        else:
+            raise AssertionError(f"channel {channel}: commit check did not finish")
+        reason = status_reason(status)
+        model_reason = self.model.commit(channel, setup.config(), cycle_now())
+        if reason != expect_reason or model_reason != expect_reason:
+            raise AssertionError(
+                f"channel {channel}: commit reason {reason}, model {model_reason}, expected {expect_reason}"
+            )
+        self.setups[channel] = setup
+        return status
+
+    async def channel_state(self, channel):
+        return ((await self.read(channel_base(channel) + CH_STATUS)) >> STATUS_STATE_SHIFT) & 3
+
+    async def results(self, channel):
+        """RESULT 0 and RESULT 1 of the channel."""
+        base = channel_base(channel) + CH_RESULT
+        return await self.read(base), await self.read(base + 4)
+
+    async def wait_event(self, channel, mask, timeout_cycles, step=32):
+        """Poll EVENT until a bit of mask is set; clears those bits and returns them (0 on timeout)."""
+        address = channel_base(channel) + CH_EVENT
+        start = cycle_now()
+        while cycle_now() - start < timeout_cycles:
+            seen = (await self.read(address)) & mask
+            if seen:
+                await self.write(address, seen)
+                return seen
+            await ClockCycles(self.dut.clk, step)
+        return 0
 
     async def load_credit(self, channel, count):
         """Load the channel's credit count through CREDIT; the equalizer accounts for them."""
@@ -875,6 +1028,13 @@ class TopEnv:
             if missing:
                 first = self.model.channels[c].expected[0]
                 faults.append(f"channel {c}: {missing} accepted symbols without a record (first {first.symbol})")
+            waiting = self.scoreboard.unresolved(c)
+            if waiting:
+                record = self.scoreboard.auto[c].waiting[0][0]
+                faults.append(
+                    f"channel {c}: {waiting} records match no frequency the channel may use (first {record.symbol}, "
+                    f"best SQNR {self.scoreboard.auto[c].best_sqnr:.1f} dB)"
+                )
         if check_counters:
             for c in counter_channels if counter_channels is not None else self.setups:
                 seen = await self.counters(c)
@@ -883,7 +1043,7 @@ class TopEnv:
                 records = len(self.scoreboard.records[c])
                 if seen[mm.RECORD_SENT] != records:
                     faults.append(f"channel {c}: RECORD_SENT {seen[mm.RECORD_SENT]}, records seen {records}")
-                if mode == "exact":
+                if mode in ("exact", "auto"):
                     for k in range(mm.DISCARD_OVERRUN + 2):
                         if seen[k] != expected[k]:
                             faults.append(f"channel {c}: counter {k} is {seen[k]}, model {expected[k]}")

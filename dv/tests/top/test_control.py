@@ -61,7 +61,7 @@ GLOBAL_REGISTERS = [
     (0x10, "IRQ_STATUS", "RO", 0, 0),
     (0x14, "FREE_GRANULES", "RO", TOTAL_GRANULES, 0),
     (0x18, "TOTAL_RATE", "RO", 0, 0),
-    (0x1C, "RESERVE_TIMEOUT", "RW", 0x1000, 0xFFFF),
+    (0x1C, "RESERVE_TIMEOUT", "RW", 4, 0xFFFF),
     (0x20, "PERF_READY", "RO", 0, 0),
     (0x24, "PERF_BUSY", "RO", 0, 0),
 ]
@@ -87,6 +87,7 @@ CHANNEL_REGISTERS = [
     (0x44, "ACTIVE_PREFIX", "RO", 0, 0),
     (0x48, "ACTIVE_RATE", "RO", 0, 0),
     (0x4C, "RING", "RO", 0, 0),
+    (0x50, "CREDIT_ADD", "WO", 0, 0),
 ]
 CHANNEL_REGISTERS += [(0x60 + 4 * i, f"RESULT{i}", "RO", 0, 0) for i in range(8)]
 CHANNEL_REGISTERS += [(0x80 + 4 * k, f"COUNTER{k}", "RO", 0, 0) for k in range(COUNTERS)]
@@ -111,7 +112,7 @@ def unmapped_addresses():
     mapped = {entry[0] for entry in register_map()}
     addresses = list(range(0x28, 0x100, 4)) + [0x100, 0x400, 0x800, 0xFFC]
     for c in range(NUM_CHANNELS):
-        addresses += [channel_base(c) + offset for offset in range(0x50, 0x60, 4)]
+        addresses += [channel_base(c) + offset for offset in range(0x54, 0x60, 4)]
         addresses += [channel_base(c) + offset for offset in (0xC8, 0xCC, 0xE0, 0xFC)]
         addresses += [table_base(c) + offset for offset in (0xC0, 0xC4, 0xF0, 0xFC)]
     addresses += [0x3000, 0x3004, 0x30C0, 0x4000, 0x7FFC, 0x8000, 0x9000, 0xFFFC]
@@ -297,7 +298,7 @@ async def unmapped_addresses_slverr(dut):
         if response != SLVERR:
             faults.append(f"read of {address:#06x} answered {response}")
     # Partial strobes and the unaligned bytes of a hole answer SLVERR too
-    for address in (0x0028, channel_base(3) + 0x50):
+    for address in (0x0028, channel_base(3) + 0x54):
         if await host.write_lane(address, 2, 0xFF) != SLVERR:
             faults.append(f"byte write to {address + 2:#06x} not SLVERR")
 

@@ -1,0 +1,901 @@
+"""Acquisition at the top level against the NumPy acquisition model."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from env import (
+    CH_NCO_CURRENT,
+    EVENT_ACQ_DONE,
+    EVENT_ACQ_FAILED,
+    REG_PERF_BUSY,
+    ChannelSetup,
+    TopEnv,
+    channel_base,
+    cycle_now,
+    data_symbol,
+    to_samples,
+    watchdog,
+)
+from model import mcf_acquisition_model as am
+from model import mcf_model as mm
+
+FULL_RATE = 16384
+SNR_DB = 30.0
+RANGE = 8
+DETECT = 0x0200
+NO_SPLIT = 0xFFFF
+# 0.75 sends residuals beyond about 0.43 to the doubled grid
+SPLIT = 0xC000
+
+# A decision of the model closer than this (relative) to its threshold or to the runner-up may
+# go either way in the block, because the FFT and the magnitudes carry rounding.
+DECISION_TOLERANCE = 2e-3
+SIDE_TOLERANCE = 2e-3
+# Magnitudes within 2^-14 move t by at most K x 2^-14, which is 1.1e-3 at K = 18. The Q = 2
+# tables have slopes near 2, and we leave as much again for the FFT.
+DELTA_TOLERANCE = 4e-3
+RMS_RATIO_LIMIT = 1.10
+HIT_RATE_LIMIT = 0.99
+
+ACQ_COUNTERS = (mm.ACQ_SKIPPED, mm.ACQ_SUCCESS, mm.ACQ_NO_PILOT, mm.ACQ_SPLIT, mm.ACQ_ABORTED)
+COUNTER_NAMES = {
+    mm.ACQ_SKIPPED: "ACQ_SKIPPED",
+    mm.ACQ_SUCCESS: "ACQ_SUCCESS",
+    mm.ACQ_NO_PILOT: "ACQ_NO_PILOT",
+    mm.ACQ_SPLIT: "ACQ_SPLIT",
+    mm.ACQ_ABORTED: "ACQ_ABORTED",
+}
+
+
+# Stimulus
+def pilot_positions(rng, points, count, spacing):
+    """count pseudorandom positions with neighbors at least spacing bins apart, cyclically: the
+    spare bins are spread at random over the gaps."""
+    spare = points - count * spacing
+    cuts = np.sort(rng.integers(0, spare + 1, count))
+    start = int(rng.integers(0, points))
+    return sorted(int(start + k * spacing + cut) % points for k, cut in enumerate(cuts))
+
+
+def pilot_samples(rng, points, positions, offset, frequency, snr_db=SNR_DB, peak=20000, amplitudes=None):
+    """Useful samples of an acquisition pilot: QPSK tones at p_i + offset spacings after the
+    block derotates them at the word frequency, in AWGN at snr_db per pilot bin of unit amplitude."""
+    n = np.arange(points)
+    signal = np.zeros(points, dtype=complex)
+    if amplitudes is None:
+        amplitudes = np.ones(len(positions))
+    for position, amplitude in zip(positions, amplitudes):
+        phase = np.pi / 4 + np.pi / 2 * int(rng.integers(0, 4))
+        signal += amplitude * np.exp(1j * (phase + 2 * np.pi * (position + offset) * n / points))
+    if snr_db is not None:
+        sigma = np.sqrt(points / 10 ** (snr_db / 10))
+        signal += sigma / np.sqrt(2) * (rng.normal(size=points) + 1j * rng.normal(size=points))
+    turn = (int(frequency) * n) % am.WORD_MODULUS
+    return to_samples(signal * np.exp(2j * np.pi * turn / am.WORD_MODULUS), peak)
+
+
+def spacing(points, order):
+    """Smallest pilot gap: the windowed neighbors of one pilot stay off the next one's main lobe,
+    and larger symbols spread their pilots over the band."""
+    return max(2 * order + 5, points // 40)
+
+
+def rate_code(msps):
+    return int(round(msps / 491.52 * 65536))
+
+
+def symbol_cycles(setup):
+    return (mm.size_points(setup.size) + setup.prefix) * 65536 // setup.rate
+
+
+@dataclass
+class Trial:
+    channel: int
+    offset: float
+    frequency: int
+    model: am.AcquisitionResult
+    points: int
+    event: int = 0
+    word: int = 0
+    result: int = 0
+    symbol: object = None
+    records_before: int = 0
+
+    @property
+    def success(self):
+        return bool(self.event & EVENT_ACQ_DONE)
+
+    @property
+    def fields(self):
+        return am.decode_result_one(self.result)
+
+    @property
+    def block_offset(self):
+        return am.word_spacings(self.word, self.points)
+
+    def block_error(self):
+        return wrap_spacings(self.block_offset - self.offset, self.points)
+
+    def model_error(self):
+        return wrap_spacings(self.model.offset - self.offset, self.points)
+
+
+def wrap_spacings(value, points):
+    return (value + points / 2) % points - points / 2
+
+
+class AcquisitionBench:
+    """Runs acquisition attempts on host-tuned channels and checks each against the model.
+
+    An attempt starts from a host-tuned channel with its NCO word pending: MODE = 1 is committed,
+    the pilot's start mark applies it, and its record job takes the word. After the attempt a
+    commit of MODE = 0 is applied at one more pilot, whose record shows the written-back word.
+    """
+
+    def __init__(self, env, seed):
+        self.env = env
+        self.seed = seed
+        self.rngs = {}
+        self.faults = []
+        self.near_ties = []
+        self.trials = []
+        self.acquisition = {}
+        self.setups = {}
+        self.frequency = {}
+        self.last_results = {}
+
+    def fault(self, text):
+        self.faults.append(text)
+        self.env.log.error(text)
+
+    def rng(self, channel):
+        """Each channel draws from its own generator, so its stimulus does not depend on the
+        order in which the channels' coroutines happen to run."""
+        if channel not in self.rngs:
+            self.rngs[channel] = np.random.default_rng([self.seed, channel])
+        return self.rngs[channel]
+
+    async def add_channel(self, channel, setup, credits=8, frequency=None, mode="exact"):
+        setup.mode = 0
+        await self.env.configure(channel, setup)
+        self.env.scoreboard.set_mode(channel, mode)
+        await self.env.load_credit(channel, credits)
+        self.acquisition[channel] = am.AcquisitionChannel()
+        self.acquisition[channel].apply(True, 0)
+        self.setups[channel] = setup
+        self.last_results[channel] = (0, 0)
+        if frequency is None:
+            frequency = int(self.rng(channel).integers(0, 2**32))
+        await self.env.set_frequency(channel, frequency)
+        self.frequency[channel] = frequency
+
+    async def arm(self, channel):
+        """Commit MODE = 1; the channel's next pilot start mark applies it."""
+        setup = self.setups[channel]
+        setup.mode = 1
+        await self.env.commit_config(channel, setup)
+
+    def pilot(self, channel, offset, snr_db=SNR_DB, amplitudes=None):
+        setup = self.setups[channel]
+        points = mm.size_points(setup.size)
+        rng = self.rng(channel)
+        return pilot_samples(rng, points, setup.acq_pilots, offset, self.frequency[channel], snr_db, amplitudes=amplitudes)
+
+    def queue_pilot(self, channel, samples, offset, granted=True):
+        """Queue an acquisition pilot of an armed or acquiring channel. granted says whether the
+        test expects a retention buffer for it. Returns the Trial, with the model's prediction
+        when an attempt is expected."""
+        env = self.env
+        setup = self.setups[channel]
+        frequency = self.frequency[channel]
+        config = am.AcquisitionConfig.from_channel(setup.config())
+        state = self.acquisition[channel]
+        if state.state == am.STATE_HOST and setup.mode == 1:
+            state.apply(True, 1)
+        model = None
+        if state.pilot_started(granted):
+            model = am.acquire(samples, frequency, config)
+        trial = Trial(channel, offset, frequency, model, mm.size_points(setup.size))
+        trial.records_before = len(env.scoreboard.records[channel])
+        trial.symbol = env.source.send_symbol(channel, samples, mm.TYPE_ACQUISITION, setup.prefix)
+        return trial
+
+    async def collect(self, trial, timeout):
+        """Wait for the attempt's end and the pilot's record, then read and check the results.
+        A skipped pilot waits the whole timeout to see that no ACQ event comes."""
+        env = self.env
+        channel = trial.channel
+        trial.event = await env.wait_event(channel, EVENT_ACQ_DONE | EVENT_ACQ_FAILED, timeout)
+        if not await env.wait_records(channel, trial.records_before + 1, timeout):
+            self.fault(f"channel {channel}: no record of the acquisition pilot")
+        trial.word, trial.result = await env.results(channel)
+        if trial.model is not None:
+            self.acquisition[channel].finish(trial.model)
+        seen = await env.channel_state(channel)
+        expected = am.STATE_TRACKING if trial.success else am.STATE_ACQUIRING
+        if seen != expected:
+            self.fault(f"channel {channel}: STATUS.STATE {seen} after the attempt, expected {expected}")
+        self.check(trial)
+        self.trials.append(trial)
+        if trial.success:
+            self.last_results[channel] = (trial.word, trial.result)
+
+    async def back_to_host(self, channel, next_frequency=None, timeout=80000):
+        """Commit MODE = 0, apply it at a filler pilot, check the word the filler used, and leave
+        next_frequency pending for the next attempt."""
+        env = self.env
+        setup = self.setups[channel]
+        state = self.acquisition[channel]
+        expected = self.frequency[channel]
+        last = next((t for t in reversed(self.trials) if t.channel == channel), None)
+        if last is not None and last.success:
+            # The NCO takes the block's own word, right or wrong
+            expected = (last.frequency + last.word) % am.WORD_MODULUS
+            env.model.channels[channel].host_frequency(expected)
+        setup.mode = 0
+        await env.commit_config(channel, setup)
+        points = mm.size_points(setup.size)
+        before = len(env.scoreboard.records[channel])
+        filler = data_symbol(self.rng(channel), points, peak=12000)
+        env.source.send_symbol(channel, filler, mm.TYPE_ACQUISITION, setup.prefix)
+        state.apply(True, 0)
+        if not await env.wait_records(channel, before + 1, timeout):
+            self.fault(f"channel {channel}: filler record missing")
+            return
+        current = await env.read(channel_base(channel) + CH_NCO_CURRENT)
+        if current != expected:
+            self.fault(f"channel {channel}: NCO_CURRENT {current:#010x} after the filler record, expected {expected:#010x}")
+        seen = await env.channel_state(channel)
+        if seen != am.STATE_HOST:
+            self.fault(f"channel {channel}: STATUS.STATE {seen} after MODE = 0 was applied")
+        if next_frequency is None:
+            next_frequency = int(self.rng(channel).integers(0, 2**32))
+        await env.set_frequency(channel, next_frequency)
+        self.frequency[channel] = next_frequency
+
+    async def run_attempt(self, channel, offset, samples=None, snr_db=SNR_DB):
+        """One whole attempt from a host-tuned channel and back."""
+        if samples is None:
+            samples = self.pilot(channel, offset, snr_db)
+        await self.arm(channel)
+        trial = self.queue_pilot(channel, samples, offset)
+        await self.collect(trial, symbol_cycles(self.setups[channel]) + 40000)
+        await self.back_to_host(channel)
+        return trial
+
+    def near_tie(self, text, margin, tolerance):
+        if margin < tolerance:
+            self.near_ties.append(text)
+        else:
+            self.fault(text)
+
+    def check(self, trial):
+        """Outcome, Q, d* and delta of the block against the model on the same samples."""
+        model = trial.model
+        tag = f"channel {trial.channel} offset {trial.offset:+.4f}"
+        if model is None:
+            if trial.event:
+                self.fault(f"{tag}: ACQ event {trial.event:#x} for a pilot that should have been skipped")
+            return
+        if not trial.event:
+            self.fault(f"{tag}: neither ACQ_DONE nor ACQ_FAILED (model: {model.outcome})")
+            return
+        margin = model.decision_margin()
+        if trial.success != (model.outcome == am.SUCCESS):
+            outcome = "failed"
+            if trial.success:
+                fields = trial.fields
+                outcome = f"wrote back Q {fields.q} d* {fields.shift} delta {fields.delta:+.4f}"
+            self.near_tie(f"{tag}: block {outcome}, model {model.outcome} (margin {margin:.1e})", margin, DECISION_TOLERANCE)
+            return
+        if not trial.success:
+            if (trial.word, trial.result) != self.last_results[trial.channel]:
+                self.fault(f"{tag}: failed attempt changed RESULT 0/1 to {trial.word:#010x}/{trial.result:#010x}")
+            return
+        fields = trial.fields
+        if fields.q not in (1, 2):
+            self.fault(f"{tag}: RESULT 1 gives Q = {fields.q}")
+            return
+        size_code = (trial.points // 256).bit_length() - 1
+        fixed = am.delta_from_word(trial.word, fields.shift, fields.q, size_code)
+        if fixed >> 4 != round(fields.delta * 2**13):
+            self.fault(f"{tag}: RESULT 0 {trial.word:#010x} and RESULT 1 {trial.result:#010x} disagree on delta")
+        if (fields.q, fields.shift) != (model.q, model.shift):
+            text = f"{tag}: block Q {fields.q} d* {fields.shift}, model Q {model.q} d* {model.shift} (margin {margin:.1e})"
+            self.near_tie(text, margin, DECISION_TOLERANCE)
+            return
+        difference = fixed / 2**am.FRACTION_BITS - model.delta
+        if abs(difference) > DELTA_TOLERANCE:
+            text = f"{tag}: delta {fixed / 2**am.FRACTION_BITS:+.5f}, model {model.delta:+.5f} (Q {model.q})"
+            side = model.fine.side_margin if model.fine is not None else np.inf
+            self.near_tie(text, side, SIDE_TOLERANCE)
+
+    async def check_counters(self, channels=None):
+        for channel in channels if channels is not None else self.acquisition:
+            expected = self.acquisition[channel].counters
+            for index in ACQ_COUNTERS:
+                seen = await self.env.counter(channel, index)
+                if seen != expected[index]:
+                    self.fault(f"channel {channel}: {COUNTER_NAMES[index]} {seen}, model {expected[index]}")
+
+    def summary(self, label, trials=None):
+        """Log the accuracy figures and return (block RMS, model RMS, block hits, count).
+
+        The RMS residual error is taken over the attempts where both the block and the model are
+        within half a spacing of the true offset, so both see the same samples."""
+        trials = [t for t in (trials if trials is not None else self.trials) if t.model is not None]
+        both = [
+            t for t in trials
+            if t.success and t.model.outcome == am.SUCCESS and abs(t.block_error()) < 0.5 and abs(t.model_error()) < 0.5
+        ]
+        if not both:
+            self.fault(f"{label}: no attempt written back")
+            return None
+        block = np.array([t.block_error() for t in both])
+        model = np.array([t.model_error() for t in both])
+        block_rms = float(np.sqrt(np.mean(block**2)))
+        model_rms = float(np.sqrt(np.mean(model**2)))
+        difference = float(np.sqrt(np.mean((block - model) ** 2)))
+        largest = float(np.max(np.abs(block - model)))
+        block_hits = sum(1 for t in trials if t.success and abs(t.block_error()) < 0.5)
+        model_hits = sum(1 for t in trials if t.model.outcome == am.SUCCESS and abs(t.model_error()) < 0.5)
+        doubled = sum(1 for t in trials if t.success and t.fields.q == 2)
+        self.env.log.info(
+            f"{label}: {len(trials)} trials, block RMS {block_rms:.5f}, model RMS {model_rms:.5f} spacings "
+            f"(ratio {block_rms / model_rms:.3f}, block to model RMS {difference:.1e} largest {largest:.1e}) "
+            f"over {len(both)}, integer right {block_hits}/{len(trials)} (model {model_hits}), "
+            f"Q = 2 in {doubled}, near ties {len(self.near_ties)}"
+        )
+        return block_rms, model_rms, block_hits, len(trials)
+
+    def require_accuracy(self, label, trials=None):
+        figures = self.summary(label, trials)
+        if figures is None:
+            return
+        block_rms, model_rms, block_hits, count = figures
+        if block_rms > RMS_RATIO_LIMIT * model_rms:
+            self.fault(f"{label}: block RMS {block_rms:.5f} over {RMS_RATIO_LIMIT} x model RMS {model_rms:.5f}")
+        if block_hits < HIT_RATE_LIMIT * count:
+            self.fault(f"{label}: integer offset right in {block_hits} of {count} trials")
+
+    def require_close(self, trials, limit):
+        """Each attempt's offset against the truth (noiseless or high-SNR cases)."""
+        for trial in trials:
+            if trial.success and abs(trial.block_error()) > limit:
+                self.fault(
+                    f"channel {trial.channel}: offset {trial.offset:+.4f} acquired as {trial.block_offset:+.5f} "
+                    f"(model {trial.model.offset:+.5f})"
+                )
+
+    async def finish(self):
+        await self.check_counters()
+        for text in self.near_ties:
+            self.env.log.warning(f"near tie, not counted: {text}")
+        await self.env.finish()
+        assert not self.faults, f"{len(self.faults)} faults, first: {self.faults[0]}"
+
+
+# Accuracy
+async def accuracy_run(dut, seed, label, size, order, split, draw, trials, prefix=0, channels=4, spread=False):
+    """Attempts on four channels at once. With spread, each pilot's amplitude is drawn from
+    0.25 to 1.5 for every attempt, which is where the A_i^2 weights matter."""
+    env = TopEnv(dut, seed=seed)
+    bench = AcquisitionBench(env, seed)
+    await env.start()
+    points = mm.size_points(size)
+    rate = 65536 // channels
+    for channel in range(channels):
+        positions = pilot_positions(bench.rng(channel), points, 16, spacing(points, order))
+        setup = ChannelSetup(
+            size=size,
+            order=order,
+            prefix=prefix,
+            rate=rate,
+            depth=128,
+            acq_pilots=positions,
+            acq_range=RANGE,
+            detect_threshold=DETECT,
+            split_threshold=split,
+        )
+        await bench.add_channel(channel, setup)
+
+    async def run_channel(channel, count):
+        rng = bench.rng(channel)
+        for _ in range(count):
+            offset = draw(rng)
+            amplitudes = rng.uniform(0.25, 1.5, 16) if spread else None
+            await bench.run_attempt(channel, offset, bench.pilot(channel, offset, SNR_DB, amplitudes))
+
+    share = [trials // channels + (1 if c < trials % channels else 0) for c in range(channels)]
+    tasks = [cocotb.start_soon(run_channel(c, share[c])) for c in range(channels)]
+    for task in tasks:
+        await task
+    bench.require_accuracy(label)
+    await bench.finish()
+
+
+def whole_range(rng):
+    return float(rng.uniform(-RANGE, RANGE))
+
+
+def near_half(rng):
+    """An integer offset plus a residual within 0.04 of +-0.5."""
+    return float(int(rng.integers(-RANGE + 1, RANGE)) + rng.choice([-1, 1]) * rng.uniform(0.46, 0.5))
+
+
+@cocotb.test(**watchdog(1_200_000))
+async def accuracy_hanning_single(dut):
+    """Hanning at 30 dB over the whole range, split test off: 500 attempts at Q = 1."""
+    await accuracy_run(dut, 101, "Hanning, Q = 1, N = 256", 0, 1, NO_SPLIT, whole_range, 500)
+
+
+@cocotb.test(**watchdog(400_000))
+async def accuracy_hanning_doubled(dut):
+    """Hanning at 30 dB with residuals near +-0.5 and SPLIT = 0.75, so the doubled grid is used."""
+    await accuracy_run(dut, 102, "Hanning, Q = 2, N = 256", 0, 1, SPLIT, near_half, 100)
+
+
+@cocotb.test(**watchdog(400_000))
+async def accuracy_order_two_single(dut):
+    """Order 2 at 30 dB over the whole range, split test off, pilot amplitudes spread."""
+    await accuracy_run(dut, 103, "order 2, Q = 1, N = 256, spread", 0, 2, NO_SPLIT, whole_range, 100, spread=True)
+
+
+@cocotb.test(**watchdog(600_000))
+async def accuracy_order_three_doubled(dut):
+    """Order 3 at 30 dB near +-0.5 at N = 512 with a prefix, through the Q = 2 inverse table,
+    pilot amplitudes spread."""
+    await accuracy_run(dut, 104, "order 3, Q = 2, N = 512, spread", 1, 3, SPLIT, near_half, 100, prefix=32, spread=True)
+
+
+# Split peaks and range edges
+def triple_pilot(rng, setup, offset, frequency):
+    """Pilot tones repeated one spacing either side at 0.6 amplitude and opposite phase, which
+    leaves both Q = 2 neighbors of the peak over 3/4 of it."""
+    points = mm.size_points(setup.size)
+    n = np.arange(points)
+    signal = np.zeros(points, dtype=complex)
+    for position in setup.acq_pilots:
+        phase = rng.uniform(0, 2 * np.pi)
+        for shift, amplitude, turn in ((0, 1.0, 0.0), (-1, 0.6, np.pi), (1, 0.6, np.pi)):
+            signal += amplitude * np.exp(1j * (phase + turn + 2 * np.pi * (position + offset + shift) * n / points))
+    turn = (int(frequency) * n) % am.WORD_MODULUS
+    return to_samples(signal * np.exp(2j * np.pi * turn / am.WORD_MODULUS), 20000)
+
+
+CLEAN_LIMIT = 2e-3
+NOISY_LIMIT = 0.03
+
+
+async def run_cases(bench, channel, cases):
+    """cases: (offset, kind) with kind "clean", a SNR in dB, "triple" or "noise". Each written-back
+    offset must be within CLEAN_LIMIT (noiseless) or NOISY_LIMIT (40 dB) spacings of the truth."""
+    trials = []
+    for offset, kind in cases:
+        setup = bench.setups[channel]
+        points = mm.size_points(setup.size)
+        rng = bench.rng(channel)
+        if kind == "triple":
+            samples = triple_pilot(rng, setup, offset, bench.frequency[channel])
+        elif kind == "noise":
+            noise = rng.normal(size=points) + 1j * rng.normal(size=points)
+            samples = to_samples(noise, 6000)
+        else:
+            samples = bench.pilot(channel, offset, None if kind == "clean" else kind)
+        bench.env.log.info(f"channel {channel}: attempt at {offset:+.3f} ({kind}) from cycle {cycle_now()}")
+        trial = await bench.run_attempt(channel, offset, samples)
+        bench.require_close([trial], CLEAN_LIMIT if kind == "clean" else NOISY_LIMIT)
+        trials.append(trial)
+    return trials
+
+
+@cocotb.test(**watchdog(600_000))
+async def split_peaks(dut):
+    """Residuals near +-0.5 take the doubled grid and come out right, at orders 1, 2 and 4 and two sizes.
+    A pilot whose Q = 2 peak has both neighbors high fails as ACQ_SPLIT, and noise as ACQ_NO_PILOT."""
+    env = TopEnv(dut, seed=111)
+    bench = AcquisitionBench(env, 111)
+    await env.start()
+    plans = {
+        0: (0, 1, 12, 0xB333, [(10.42, "clean"), (0.47, "clean"), (-0.48, 40.0), (3.5, "clean"), (-11.44, "clean")]),
+        1: (1, 2, RANGE, SPLIT, [(-0.49, "clean"), (5.47, 40.0), (-2.5, "clean"), (7.455, "clean")]),
+        2: (0, 4, RANGE, SPLIT, [(0.5, "clean"), (-0.5, 40.0), (-6.47, "clean")]),
+        3: (0, 1, RANGE, 0x8000, [(2.0, "triple"), (0.0, "noise"), (-4.25, "clean"), (3.0, "triple")]),
+    }
+    for channel, (size, order, reach, split, _) in plans.items():
+        points = mm.size_points(size)
+        setup = ChannelSetup(
+            size=size,
+            order=order,
+            rate=FULL_RATE,
+            depth=128,
+            acq_pilots=pilot_positions(bench.rng(channel), points, 16, spacing(points, order)),
+            acq_range=reach,
+            detect_threshold=DETECT,
+            split_threshold=split,
+        )
+        await bench.add_channel(channel, setup)
+
+    results = {}
+
+    async def run_channel(channel):
+        results[channel] = await run_cases(bench, channel, plans[channel][4])
+
+    tasks = [cocotb.start_soon(run_channel(c)) for c in plans]
+    for task in tasks:
+        await task
+
+    for channel in (0, 1, 2):
+        for trial in results[channel]:
+            if trial.model.q != 2:
+                bench.fault(f"testbench: offset {trial.offset} of channel {channel} does not split in the model")
+            if trial.success and trial.fields.q != 2:
+                bench.fault(f"channel {channel} offset {trial.offset}: RESULT 1 gives Q = {trial.fields.q}")
+    outcomes = [t.model.outcome for t in results[3]]
+    if outcomes != [am.SPLIT, am.NO_PILOT, am.SUCCESS, am.SPLIT]:
+        bench.fault(f"testbench: failure cases give {outcomes} in the model")
+    bench.summary("split peaks")
+    await bench.finish()
+
+
+@cocotb.test(**watchdog(500_000))
+async def range_edges(dut):
+    """Integer offsets at +-D, with pilots next to bins 0 and N - 1 so the shifted positions wrap,
+    and residuals at the edge whose split neighbor lies one shift beyond the range and which the
+    Q = 2 search finds at +-(2D + 1)."""
+    env = TopEnv(dut, seed=121)
+    bench = AcquisitionBench(env, 121)
+    rng = bench.rng(99)
+    await env.start()
+
+    # Positions 3 and 250 wrap for either sign of the shift
+    small = [3, 250] + [p for p in pilot_positions(rng, 230, 14, 9) if 12 <= p <= 240]
+    small = sorted(set(small))[:16]
+    large = [5, 505] + [p for p in pilot_positions(rng, 460, 14, 13) if 40 <= p <= 470]
+    large = sorted(set(large))[:16]
+    plans = {
+        0: (0, 1, RANGE, small, [(8.0, 40.0), (-8.0, 40.0), (7.75, 40.0), (-7.8, 40.0), (8.3, 40.0), (-8.25, 40.0),
+                                 (8.47, 40.0), (-8.46, 40.0)]),
+        1: (1, 2, 31, large, [(31.0, 40.0), (-31.0, 40.0), (30.6, 40.0), (-30.7, 40.0), (31.2, 40.0)]),
+    }
+    for channel, (size, order, reach, positions, _) in plans.items():
+        setup = ChannelSetup(
+            size=size,
+            order=order,
+            rate=FULL_RATE,
+            depth=128,
+            acq_pilots=positions,
+            acq_range=reach,
+            detect_threshold=DETECT,
+            split_threshold=SPLIT,
+        )
+        await bench.add_channel(channel, setup)
+
+    results = {}
+
+    async def run_channel(channel):
+        results[channel] = await run_cases(bench, channel, plans[channel][4])
+
+    tasks = [cocotb.start_soon(run_channel(c)) for c in plans]
+    for task in tasks:
+        await task
+    for channel in plans:
+        for trial in results[channel]:
+            if trial.model.outcome != am.SUCCESS:
+                bench.fault(f"testbench: offset {trial.offset} of channel {channel} fails in the model")
+            reach = plans[channel][2]
+            beyond = abs(trial.offset) > reach + 0.4
+            edge = int(np.sign(trial.offset)) * (2 * reach + 1)
+            if beyond and trial.success and (trial.fields.q, trial.fields.shift) != (2, edge):
+                bench.fault(f"channel {channel} offset {trial.offset}: Q {trial.fields.q} d* {trial.fields.shift} at the edge")
+    bench.summary("range edges")
+    await bench.finish()
+
+
+# Retention buffers shared by acquiring channels
+HOLDER_RATE = 12288
+SKIP_WAIT = 6000
+
+
+async def wait_cycle(dut, cycle):
+    if cycle > cycle_now():
+        await ClockCycles(dut.clk, cycle - cycle_now())
+
+
+def holder_setup(rng, reach=RANGE):
+    return ChannelSetup(
+        size=3,
+        order=1,
+        rate=HOLDER_RATE,
+        depth=128,
+        acq_pilots=pilot_positions(rng, 2048, 16, spacing(2048, 1)),
+        acq_range=reach,
+        detect_threshold=DETECT,
+        split_threshold=SPLIT,
+    )
+
+
+def small_setup(rng, order=1, rate=FULL_RATE):
+    return ChannelSetup(
+        size=0,
+        order=order,
+        rate=rate,
+        depth=128,
+        acq_pilots=pilot_positions(rng, 256, 16, spacing(256, order)),
+        acq_range=RANGE,
+        detect_threshold=DETECT,
+        split_threshold=SPLIT,
+    )
+
+
+async def occupy_buffers(bench, holders, late_channel, late_offset):
+    """Queue a split pilot on each holder at once, so every buffer is granted and then held
+    through a Q = 1 and an odd pass, and end the late channel's pilot 4,500 cycles after the
+    holders' last beats. By then the four holder records have been dispatched one after the
+    other (1,024 cycles each) and the first analysis pass runs. Returns the holders' trials,
+    the late trial and the holders' last beat cycle."""
+    dut = bench.env.dut
+    for channel in holders + [late_channel]:
+        await bench.arm(channel)
+    trials = []
+    for channel in holders:
+        offset = near_half(bench.rng(channel))
+        trials.append(bench.queue_pilot(channel, bench.pilot(channel, offset), offset))
+    while any(t.symbol.last_cycle is None for t in trials):
+        await ClockCycles(dut.clk, 64)
+    last = max(t.symbol.last_cycle for t in trials)
+    setup = bench.setups[late_channel]
+    beats = (mm.size_points(setup.size) + setup.prefix) // 2
+    await wait_cycle(dut, last + 4500 - (beats - 1) * 2 * 65536 // setup.rate)
+    late = bench.queue_pilot(late_channel, bench.pilot(late_channel, late_offset), late_offset, granted=False)
+    return trials, late, last
+
+
+@cocotb.test(**watchdog(400_000))
+async def split_while_buffers_held(dut):
+    """A residual near +-0.5 on a channel whose pilot comes while four 2,048-point channels hold
+    every buffer through their doubled-size passes. The pilot is skipped and counted, its record
+    is sent, the holders are undisturbed, and the next pilot acquires."""
+    env = TopEnv(dut, seed=131)
+    bench = AcquisitionBench(env, 131)
+    await env.start()
+    holders = [0, 1, 2, 3]
+    late = 4
+    for channel in holders:
+        await bench.add_channel(channel, holder_setup(bench.rng(channel)))
+    await bench.add_channel(late, small_setup(bench.rng(late)))
+
+    trials, skipped, last = await occupy_buffers(bench, holders, late, 2.48)
+    for trial in trials:
+        await bench.collect(trial, 60000)
+    await bench.collect(skipped, SKIP_WAIT)
+    env.log.info(f"holders' last beats at cycle {last}, late pilot ends at {skipped.symbol.last_cycle}")
+    if await env.counter(late, mm.ACQ_SKIPPED) != 1:
+        bench.fault(f"channel {late}: ACQ_SKIPPED {await env.counter(late, mm.ACQ_SKIPPED)} after the held pilot")
+
+    offset = -3.47
+    retry = bench.queue_pilot(late, bench.pilot(late, offset), offset)
+    await bench.collect(retry, 40000)
+    for trial in trials + [retry]:
+        if trial.success and trial.fields.q != 2:
+            bench.fault(f"channel {trial.channel}: Q = {trial.fields.q} for offset {trial.offset:+.3f}")
+    bench.require_close(trials + [retry], 0.1)
+    for channel in holders + [late]:
+        await bench.back_to_host(channel)
+    await bench.finish()
+
+
+@cocotb.test(**watchdog(400_000))
+async def small_records_beside_doubled_analysis(dut):
+    """256-point records of two channels run right before and right after the 1,024-cycle passes
+    of a 2,048-point pilot that splits (a 4,096-point analysis). Every record and every
+    acquisition result must match the model."""
+    env = TopEnv(dut, seed=141)
+    bench = AcquisitionBench(env, 141)
+    rng = bench.rng(99)
+    await env.start()
+    large = 0
+    small = {1: 1, 2: 3}
+    setup = holder_setup(bench.rng(large))
+    setup.rate = FULL_RATE
+    await bench.add_channel(large, setup)
+    for channel, order in small.items():
+        await env.configure(channel, ChannelSetup(size=0, order=order, rate=FULL_RATE, depth=128), credits=8)
+        await env.set_frequency(channel, int(rng.integers(0, 2**32)))
+    running = True
+
+    async def small_traffic():
+        # Offset the two channels by half a symbol so their records fall on both sides of a pass
+        await ClockCycles(dut.clk, 512)
+        while running:
+            for channel in small:
+                if env.source.pending(channel) < 256:
+                    env.source.send_symbol(channel, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
+            await ClockCycles(dut.clk, 256)
+
+    traffic = cocotb.start_soon(small_traffic())
+    trials = []
+    for offset in (4.48, -2.47, 0.5, -7.46, 1.2):
+        trials.append(await bench.run_attempt(large, offset))
+    running = False
+    await traffic
+    if not await env.drain(timeout_cycles=40000):
+        bench.fault("small channels miss records at the end")
+    bench.require_close(trials, 0.1)
+    doubled = [t for t in trials if t.success and t.fields.q == 2]
+    if len(doubled) != 4:
+        bench.fault(f"{len(doubled)} of the four split pilots acquired at Q = 2")
+    for channel in small:
+        env.log.info(f"channel {channel}: {len(env.scoreboard.records[channel])} records")
+    bench.summary("beside small records")
+    await bench.finish()
+
+
+@cocotb.test(**watchdog(500_000))
+async def abort_during_analysis(dut):
+    """Four 2,048-point channels hold the buffers and a 256-point channel's pilot is skipped.
+    During the analysis passes one holder is disabled and another is resized to 256 points at a
+    tracking symbol. Both attempts count ACQ_ABORTED and write nothing back, the other holders
+    and the queued channel acquire their own offsets, and the resized channel acquires later."""
+    env = TopEnv(dut, seed=151)
+    bench = AcquisitionBench(env, 151)
+    rng = bench.rng(99)
+    await env.start()
+    holders = [0, 1, 2, 3]
+    disabled, resized, queued = 0, 1, 4
+    for channel in holders:
+        await bench.add_channel(channel, holder_setup(bench.rng(channel)))
+    await bench.add_channel(queued, small_setup(bench.rng(queued)))
+
+    trials, skipped, last = await occupy_buffers(bench, holders, queued, -5.48)
+
+    # The resize is accepted now and applied at the tracking symbol's start mark
+    new_setup = small_setup(rng, order=2, rate=HOLDER_RATE)
+    new_setup.mode = 1
+    await env.configure(resized, new_setup)
+    bench.setups[resized] = new_setup
+
+    # The first Q = 1 pass starts about 4,100 cycles after the last beats, the second about 1,150 later
+    await wait_cycle(dut, last + 4700)
+    disable_cycle = cycle_now()
+    busy_before = await env.read(REG_PERF_BUSY)
+    await env.disable(disabled, wait_drained=False)
+    busy_after = await env.read(REG_PERF_BUSY)
+    bench.acquisition[disabled].apply(False, 1)
+    await wait_cycle(dut, last + 5700)
+    resize_symbol = env.source.send_symbol(resized, data_symbol(rng, 256, peak=15000), mm.TYPE_TRACKING)
+    bench.acquisition[resized].apply(True, 1)
+    while resize_symbol.start_cycle is None:
+        await ClockCycles(dut.clk, 8)
+    busy_resized = await env.read(REG_PERF_BUSY)
+    # Only analysis passes and the queued channel's record can feed the FFT here
+    if busy_after == busy_before or busy_resized == busy_after:
+        bench.fault(f"testbench: FFT idle around the disable or the resize (PERF_BUSY {busy_before}, {busy_after}, {busy_resized})")
+    env.log.info(
+        f"holders' last beats at {last}, disable at {disable_cycle}, resize applied at {resize_symbol.start_cycle}, "
+        f"queued pilot ends at {skipped.symbol.last_cycle}"
+    )
+
+    # Aborted attempts show no event and leave RESULT at 0
+    aborted = [t for t in trials if t.channel in (disabled, resized)]
+    for trial in trials:
+        if trial.channel not in (disabled, resized):
+            await bench.collect(trial, 60000)
+    for trial in aborted:
+        event = await env.wait_event(trial.channel, EVENT_ACQ_DONE | EVENT_ACQ_FAILED, 2000)
+        results = await env.results(trial.channel)
+        if event or results != (0, 0):
+            bench.fault(f"channel {trial.channel}: aborted attempt gave event {event:#x}, RESULT {results}")
+    await bench.collect(skipped, SKIP_WAIT)
+
+    retry = bench.queue_pilot(queued, bench.pilot(queued, 6.2), 6.2)
+    await bench.collect(retry, 40000)
+    offset = -1.3
+    again = bench.queue_pilot(resized, bench.pilot(resized, offset), offset)
+    await bench.collect(again, 60000)
+    bench.require_close([t for t in trials if t not in aborted] + [retry, again], 0.1)
+
+    current = await env.read(channel_base(disabled) + CH_NCO_CURRENT)
+    if current != bench.frequency[disabled]:
+        bench.fault(f"channel {disabled}: NCO_CURRENT {current:#010x}, its own word {bench.frequency[disabled]:#010x}")
+    for channel in (2, 3, queued, resized):
+        await bench.back_to_host(channel)
+    await bench.finish()
+
+
+# Latency with every other channel acquiring
+@cocotb.test(**watchdog(1_000_000))
+async def latency_all_acquiring(dut):
+    """Three 256-point channels at 122.88 Msps without prefix while the eleven other conforming
+    channels all acquire at once (some through the odd pass), one channel overdrives and one
+    withholds credits. Every record of the three leaves within 2T + 5 us and none is lost, and
+    every acquisition matches the model on its own pilot."""
+    env = TopEnv(dut, seed=161)
+    bench = AcquisitionBench(env, 161)
+    rng = bench.rng(99)
+    await env.start()
+    conforming = {0: 1, 1: 0, 2: 4}
+    overdrive, withhold = 3, 4
+    acquiring = {5: (3, rate_code(30.72), 2)}
+    acquiring.update({channel: (0, rate_code(7.68), 3) for channel in range(6, 16)})
+
+    for channel, order in conforming.items():
+        await env.configure(channel, ChannelSetup(size=0, order=order, rate=FULL_RATE, depth=128), credits=6)
+        env.scoreboard.set_mode(channel, "exact", latency=True)
+        await env.set_frequency(channel, int(rng.integers(0, 2**32)))
+    await env.configure(overdrive, ChannelSetup(size=0, order=1, rate=rate_code(7.68), depth=128), pace=False)
+    env.source.set_rate(overdrive, rate_code(7.68) / 65536, overdrive=True)
+    env.scoreboard.set_mode(overdrive, "subsequence")
+    await env.load_credit(overdrive, 6)
+    await env.set_frequency(overdrive, 0)
+    await env.configure(withhold, ChannelSetup(size=0, order=2, rate=rate_code(7.68), depth=128))
+    env.scoreboard.set_mode(withhold, "subsequence")
+    env.equalizer.withhold(withhold)
+    await env.load_credit(withhold, 0)
+    await env.set_frequency(withhold, 0)
+    for channel, (size, rate, _) in acquiring.items():
+        own = bench.rng(channel)
+        setup = small_setup(own, order=int(own.integers(0, 5)), rate=rate) if size == 0 else holder_setup(own)
+        setup.rate = rate
+        await bench.add_channel(channel, setup, credits=4, mode="auto")
+        await bench.arm(channel)
+
+    # Every symbol is queued at once, so the acquisition pilots start together
+    pilots = {}
+    for channel, (size, _, count) in acquiring.items():
+        pilots[channel] = []
+        own = bench.rng(channel)
+        for _ in range(count):
+            offset = near_half(own) if own.random() < 0.5 else whole_range(own)
+            samples = bench.pilot(channel, offset)
+            symbol = env.source.send_symbol(channel, samples, mm.TYPE_ACQUISITION)
+            pilots[channel].append((offset, samples, symbol))
+    for channel in conforming:
+        for _ in range(64):
+            env.source.send_symbol(channel, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
+    for channel in (overdrive, withhold):
+        for _ in range(12):
+            env.source.send_symbol(channel, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
+
+    if not await env.drain(timeout_cycles=300000, channels=list(conforming)):
+        bench.fault("conforming channels miss records at the drain timeout")
+    for channel, (_, _, count) in acquiring.items():
+        if not await env.wait_records(channel, count, 100000):
+            bench.fault(f"acquiring channel {channel}: records missing")
+    env.equalizer.release(withhold)
+    await env.load_credit(withhold, 4)
+    await ClockCycles(dut.clk, 20000)
+
+    # Pilots before the first granted one were skipped, and a written-back channel tries no more
+    for channel, entries in pilots.items():
+        setup = bench.setups[channel]
+        state = bench.acquisition[channel]
+        state.apply(True, 1)
+        skipped = await env.counter(channel, mm.ACQ_SKIPPED)
+        for index, (offset, samples, _) in enumerate(entries):
+            if state.state != am.STATE_ACQUIRING:
+                break
+            frequency = env.scoreboard.frequency_of(channel, index)
+            if frequency is None:
+                bench.fault(f"channel {channel}: pilot {index} has no resolved record")
+                break
+            model = None
+            if state.pilot_started(index >= skipped):
+                model = am.acquire(samples, frequency, am.AcquisitionConfig.from_channel(setup.config()))
+                state.finish(model)
+            if model is None:
+                continue
+            trial = Trial(channel, offset, frequency, model, mm.size_points(setup.size))
+            trial.event = EVENT_ACQ_DONE if await env.counter(channel, mm.ACQ_SUCCESS) else EVENT_ACQ_FAILED
+            trial.word, trial.result = await env.results(channel)
+            bench.check(trial)
+            bench.trials.append(trial)
+            if trial.success:
+                env.scoreboard.note_frequency(channel, frequency + trial.word)
+        env.log.info(f"channel {channel}: {len(entries)} pilots, {skipped} skipped")
+    bench.summary("acquiring beside the latency channels")
+    await bench.finish()
