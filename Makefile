@@ -28,7 +28,7 @@ SYNTH_LIB_NAMES := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_n
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123
 SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/,$(addsuffix .lib,$(SYNTH_LIB_NAMES)))
 SYNTH_UNITS ?= mcf_fft mcf_registers mcf_ingress mcf_scheduler mcf_derotator mcf_window_combiner \
-	mcf_retention mcf_top
+	mcf_retention mcf_acquisition mcf_fine_estimator mcf_track_capture mcf_track_loop mcf_top
 SYNTH_JOBS ?= 4
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
 
@@ -38,7 +38,7 @@ SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LI
 all: ci
 
 # The coverage target runs the test target once, instrumented, and checks the figures
-ci: lint elab coverage mutants
+ci: lint elab coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 

@@ -13,7 +13,8 @@ set stage $::env(SYNTH_STAGE)
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set clock_period 2034
 set macro_bits 4096
-set units {u_ingress u_scheduler u_derotator u_fft u_retention u_window_combiner u_registers}
+set units {u_ingress u_scheduler u_derotator u_fft u_retention u_window_combiner u_registers
+           u_acquisition u_estimator u_track_capture u_track_loop}
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set synth_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v]
 
@@ -179,7 +180,7 @@ foreach lib $liberty_files {
 }
 if {$unit eq "mcf_top"} {
   foreach module {mcf_ingress mcf_scheduler mcf_derotator mcf_fft mcf_retention mcf_window_combiner
-                  mcf_registers} {
+                  mcf_registers mcf_acquisition mcf_fine_estimator mcf_track_capture mcf_track_loop} {
     blackbox $module
   }
 }

@@ -1,6 +1,7 @@
 # Slow-corner timing of the synthesized mcf_top, before placement
 set synth_dir $::env(SYNTH_DIR)
-set units {u_ingress u_scheduler u_derotator u_fft u_retention u_window_combiner u_registers}
+set units {u_ingress u_scheduler u_derotator u_fft u_retention u_window_combiner u_registers
+           u_acquisition u_estimator u_track_capture u_track_loop}
 
 # The ASAP7 Liberty files put timing groups on some output pins
 suppress_msg 1212
