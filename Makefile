@@ -37,8 +37,10 @@ SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LI
 
 all: ci
 
-# The coverage target runs the test target once, instrumented, and checks the figures
-ci: lint elab coverage formal mutants
+# Coverage is left out of ci for now: the instrumented build of the top level spends
+# over 25 minutes on one generated C++ file, and CI runs four such builds besides the
+# plain tests, which would not fit the CI time limit. doc/known_issues.rst lists it.
+ci: lint elab test formal mutants
 
 lint: lint-verilator lint-slang lint-format
 

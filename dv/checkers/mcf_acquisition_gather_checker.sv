@@ -38,11 +38,17 @@ module mcf_acquisition_gather_checker (
     input logic [     `MCF_ACQ_INDEX_W:0] pilots_reg,
     input logic [                    3:0] reserved_reg,
     input logic [                    2:0] position_count,
-    input logic                          fetched_valid_reg
+    input logic                          fetched_valid_reg,
+    input logic                          pending_valid_reg,
+    input logic                          word_valid_reg
 );
 
   localparam int OUTPUT_DEPTH = 8;
   localparam int POSITION_DEPTH = 4;
+
+  // A buffer word is taken only in the cycle after its read was issued
+  assert_word_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg == $past(pending_valid_reg));
 
   // Starts only into an idle gather, and one done per start, for its buffer
   assert_start_idle :
