@@ -160,23 +160,32 @@ the requirements and the specification only.
        a conforming channel whose symbols arrive in a burst gets an effective
        deadline past its own 2P + 5 us.
      - Medium
-     - Not fixed yet: chain only the records that waited for credits, spaced
-       by the nominal period.
-     - Listed in the known issues.
+     - Records accepted while the channel had no credit carry a backlog
+       flag. Only they use the floor, and only starting one of them raises
+       it, by its own T. Every other record keeps its own deadline.
+     - ``units/scheduler`` ``test_floor_backlog_only`` and
+       ``top/test_fairness.py::early_marks_beside_overdrive_and_withhold``.
    * - After a reset the host reads the equalizer's free slots and writes
        CREDIT while the equalizer still returns credits, so one credit can
        be lost or gained.
      - Medium
-     - Not fixed yet: the host must stop the equalizer's credit return for
-       the channel while it loads CREDIT. A hardware resynchronisation is
-       proposed.
-     - Listed in the known issues.
+     - CREDIT_ADD adds a signed amount in one step, together with a return
+       and a record start in the same cycle. The amount (free slots minus
+       credits returned plus records received since the reset) does not
+       change with returns, so the host's read and write need no pause.
+     - ``units/scheduler`` ``test_credit_add_same_cycle``,
+       ``test_credit_add_between_read_and_write`` and
+       ``test_zero_load_at_dispatch``, the formal reference credit count,
+       and the CREDIT_ADD cases of ``top/test_fairness.py``.
    * - A channel that withholds credits keeps a reserved retention buffer
        until the reservation times out, 4 million cycles by default.
      - Medium
-     - Not fixed yet: move the reservation on when the reserved channel's
-       pilot waits for a credit.
-     - Listed in the known issues.
+     - The reservation passes on when its holder leaves acquisition, is
+       disabled or reconfigured, has an acquisition pilot waiting without
+       credit, or lets RESERVE_TIMEOUT of its own symbol periods pass.
+     - ``units/scheduler`` ``test_reservation_handover`` and
+       ``test_reservation_timeout``, the formal ownership proof, and
+       ``top/test_fairness.py::reservation_handover``.
    * - Writing the shadow pilot table while a commit is pending put
        unchecked positions into the active table.
      - Medium
@@ -196,3 +205,93 @@ start, a start mark without tokens, the reservation queue, a pilot at the
 apply, DRAINING with two rings, the nominal period in the latency target,
 the floor rule, ties between records and analysis jobs, and pilot table
 writes around the apply.
+
+Review of the acquisition and tracking plan
+-------------------------------------------
+
+The specification of acquisition and tracking and the interfaces between
+their units were reviewed in the same way before the units were wired into
+the top. The reviewer worked the cases with NumPy on a 17-pilot pattern at
+N = 256 and 30 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A tone at 3.5 spacings splits at Q = 1, and at Q = 2 it sits on a
+       bin whose two neighbors both hold 2/pi = 0.64 of the peak. The
+       both-neighbor split rule at SPLIT = 0.6 failed 6.4 % of random
+       offsets at 30 dB.
+     - High
+     - The Q = 2 rule uses a fixed 3/4 of the peak, above what a single
+       tone can give.
+     - ``units/search`` half-spacing cases and the split-peak cases of
+       ``top/test_acquisition.py``.
+   * - The CREDIT_ADD amount "free slots minus credits returned" lost one
+       credit for every record received before the host's read, and a long
+       wait gave an amount outside the 9-bit field.
+     - High
+     - The amount also adds the records received since the reset, which
+       makes it exactly the credits the reset voided.
+     - Rule in the specification, ``top/test_fairness.py`` CREDIT_ADD cases.
+   * - DETECT was applied at Q = 1 before the split test. A pilot half a
+       spacing off has a peak-to-mean ratio of 3.5 there, so 11 % of valid
+       pilots ended as no pilot at DETECT = 4.
+     - Medium
+     - The split test comes first and DETECT is applied at the final Q.
+     - ``units/search`` DETECT-at-Q = 2 case.
+   * - A commit applied at an acquisition pilot while the aborted attempt's
+       buffer still drains left the pilot neither granted nor skipped.
+     - Medium
+     - The pilot is skipped and counted, and the channel queues for the next
+       free buffer. The design already did this, and the specification now
+       says so.
+     - Concurrency table, ``top/test_acquisition.py`` abort case.
+   * - An abort in the middle of a request to the estimator could leave its
+       acquisition context open, so the next attempt merged into it, and a
+       late split could request an odd pass for an aborted buffer.
+     - Medium
+     - A started request is always completed and its estimate discarded,
+       and no odd pass is requested for an aborted buffer. Both are bound
+       assertions.
+     - ``units/acquisition`` abort cases and the acquisition checker.
+   * - A tracking estimate leaving the estimator one cycle after a
+       write-back passed the epoch check, because the derotator raises the
+       epoch a cycle later.
+     - Medium
+     - The loop treats an epoch raise it has issued as already done.
+     - ``units/tracking`` loop tests.
+   * - A write-back a cycle after the start mark of an aborting commit was
+       kept, against the rule that the abort wins.
+     - Low
+     - The specification makes the order free within 8 cycles of the
+       start-mark beat, since the apply is inside the block.
+     - Rule in the specification.
+   * - A tone just beyond D at Q = 2 lost its bin at the edge of the search
+       range, and orders 0, 2 and 4 clamped to an error of 0.2 spacings.
+     - Low
+     - At Q = 2 the peak is searched over -2D - 1 to 2D + 1.
+     - ``units/search`` range-edge case, ``top/test_acquisition.py`` range
+       edge.
+   * - The job generation was defined at the start mark in one place and at
+       dispatch in another, and the capture used the live pilot table.
+     - Low
+     - Generation of the start mark everywhere. A record whose table changed
+       is dropped as STALE_GENERATION.
+     - ``top/test_tracking.py`` stale generation case.
+   * - Loss of lock wrote the loop output to the NCO, against the rule that
+       the frequency stays unchanged, and replaced a pending host value.
+     - Low
+     - The specification now states that loss of lock writes the loop output
+       once more.
+     - ``units/tracking`` loss cases.
+   * - KP near 1 with a small KI is a legal setting under which the loop
+       diverges.
+     - Low
+     - The specification states the stable region, 2 KP + KI < 2 with
+       KI > 0. The block does not check the gains.
+     - Rule in the specification.

@@ -17,7 +17,7 @@ def test_gather():
 
 def test_acquisition():
     sources = cocotb_build.filelist("retention", "search", "estimator", "acquisition")
-    cocotb_build.run("acquisition", "mcf_acquisition_harness", sources, ["test_acquisition"], HERE,
+    cocotb_build.run("acquisition", "mcf_acquisition_harness", sources, ["test_controller"], HERE,
                      extra_sources=[HERE / "mcf_acquisition_harness.v"])
 
 

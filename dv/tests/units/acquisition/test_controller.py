@@ -23,7 +23,7 @@ DETECT = 2 * 256
 SPLIT = int(0.6 * 65536)
 BUSY_DROP_CYCLES = 2000
 
-log = logging.getLogger("cocotb.test_acquisition")
+log = logging.getLogger("cocotb.test_controller")
 
 
 def now():

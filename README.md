@@ -3,8 +3,9 @@
 Masherbrum-CFO is a 16-channel OFDM frequency-synchronization and windowed-demodulation
 engine in Verilog-2005. It polices and frames 16 channels from one input stream, derotates
 each channel with its own NCO, runs every symbol through one shared block-floating-point
-FFT and applies a Rife-Vincent class-I window in the frequency domain. One clock,
-491.52 MHz.
+FFT and applies a Rife-Vincent class-I window in the frequency domain. Each channel in
+automatic mode acquires its carrier offset from one pilot symbol and tracks it with a PI
+loop on the pilots among its data symbols. One clock, 491.52 MHz.
 
 ```
  s_axis (64 bit, 2 samples) --> ingress --> input memory (granule rings, per channel)
@@ -19,6 +20,13 @@ FFT and applies a Rife-Vincent class-I window in the frequency domain. One clock
                                   |                           reorder store
                                   |                                 |
  s_axil <--> registers            +----------------------> window combiner --> m_axis (96 bit)
+                                  |                                 |
+                   retention buffers --> coarse search, gather      +--> tracking capture
+                                                  |                           |
+                                                  +--> fine estimator <-------+
+                                                       (one shared divider)
+                                                             |
+                                                       tracking loop --> NCO frequency
 ```
 
 ## Features
@@ -36,14 +44,22 @@ FFT and applies a Rife-Vincent class-I window in the frequency domain. One clock
   2,048 points per job with no draining between sizes, 18-bit block floating point.
 - Window orders 0 to 4 as a nine-tap cyclic combination, 24-bit output bins with a block
   exponent per record.
-- Four retention buffers for acquisition pilots, with exclusive ownership and
-  reservation for skipped channels.
+- Four retention buffers for acquisition pilots, with exclusive ownership and a
+  reservation for skipped channels that passes on when its holder can't use it.
+- Acquisition from one pilot symbol: a coarse search correlates bin magnitudes with up to
+  32 host-written pilot positions over up to 31 spacings, with a doubled-size DFT (an odd
+  half-bin pass) when the peak splits, and a fine estimate from neighbor-to-peak ratios
+  through the inverse window function (closed form for Hanning at double size, a 21-point
+  table otherwise), combined over pilots with squared-magnitude weights.
+- Tracking on up to 16 pilots per tracking symbol, picked from the output record as it
+  leaves, with a per-channel PI loop, lock and loss of lock back to acquisition. Estimates
+  refer to their own record's frequency, and stale ones are dropped by epoch and
+  configuration generation.
 - AXI4-Lite registers: shadowed per-channel configuration with an admission check,
-  pilot tables, NCO frequency, credit load, counters and an interrupt. The C header is
-  `sw/mcf_regs.h`.
+  pilot tables, NCO frequency, credit load and signed credit add, acquisition and tracking
+  results, counters and an interrupt. The C header is `sw/mcf_regs.h`.
 
-The coarse search, fine estimator and tracking loop are not built yet. See
-`doc/known_issues.rst`.
+Open items are listed in `doc/known_issues.rst`.
 
 ## Layout
 
@@ -68,18 +84,22 @@ make ci
 ```
 
 which runs `make lint` (Verilator -Wall and slang on the full and the reduced build,
-and on the units not yet wired into the top), `make elab` (Yosys elaboration: no latch,
-loop, undriven or multiply driven net), `make test` (every unit and top-level
-testbench, with assertions on and random initial state) and `make mutants` (the mutant
-table of `dv/mutants`). It needs Verilator 5.052, slang, Yosys with read_slang, eqy,
+and on the standalone divider and inverse table), `make elab` (Yosys elaboration: no
+latch, loop, undriven or multiply driven net), `make coverage` (runs `make test`, every
+unit and top-level testbench with assertions on and random initial state, instrumented
+for line, branch and cover-point coverage, and checks the figures), `make formal` (the
+scheduler proofs, about 12 minutes) and `make mutants` (the mutant table of
+`dv/mutants`). It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
 Python 3.11 with cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and
-NumPy. `.ci/run` installs the Python packages and runs `make ci`. `make formal` runs the
-scheduler proofs (about 12 minutes) and `make synth` the synthesis and timing run
-(about 27 minutes). Neither is part of `make ci`.
+NumPy. `.ci/run` installs the Python packages and runs `make ci`. `make synth` runs the
+synthesis and timing and is not part of `make ci`.
 
 ## Measured results
 
-Every figure below names the target that measured it.
+Every figure below names the target that measured it. The acquisition, tracking and
+fairness figures come from the runs of this design; the demodulator latency, utilization
+and windowing figures were measured before acquisition and tracking were added and are
+checked again by the same tests on every run.
 
 | result | target | measured | make target |
 | --- | --- | --- | --- |
@@ -87,14 +107,19 @@ Every figure below names the target that measured it.
 | Latency, three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels, with an overdriving and a credit-withholding channel | 4,490 cycles (2T + 5 us) | 3,536 cycles | `make test` (`top/test_latency`) |
 | Latency, 13 channels at 7.68 Msps with 3 at 122.88 Msps | 4,490 cycles | 3,466 cycles | `make test` (`top/test_latency`) |
 | Latency, 16 aligned 2,048-point channels at 30.72 Msps | 72,022 cycles | 14,428 cycles | `make test` (`top/test_latency`) |
-| Latency of a conforming 256-point channel when a stalled channel gets three credits back | 4,490 cycles | 3,300 cycles | `make test` (`top/test_isolation`) |
+| Latency of a conforming 256-point channel while every other channel acquires, one overdrives and one withholds credits | 4,490 cycles | 3,537 cycles | `make test` (`top/test_acquisition`) |
+| Latency of a conforming 256-point channel with early start marks, beside an overdriving, a withholding and a stalled channel | 4,506 cycles | 3,300 cycles | `make test` (`top/test_fairness`) |
 | FFT utilization while any job is ready, random sizes | at least 95 % | 97.8 % at full load, 99.9 % from a backlog | `make test` (`top/test_utilization`) |
 | Hanning SNIR below rectangular at zero offset, 13 dB per carrier | 1.76 dB +- 0.2 dB | 1.767 dB | `make test` (`top/test_window_loss`) |
+| Acquisition accuracy, Hanning, Q = 1, 30 dB, N = 256, 500 attempts | RMS error at most 10 % above NumPy double precision, integer offset right in 99 % | RMS 0.00570 spacings against 0.00570 (ratio 1.000), 500 of 500 right | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy, Hanning, Q = 2, 100 attempts | as above | RMS 0.00532 against 0.00532, 100 of 100 | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy, order 2 at Q = 1 and order 3 at Q = 2 (N = 512), 100 attempts each | as above | RMS 0.00850 and 0.00840, each equal to NumPy, 100 of 100 | `make test` (`top/test_acquisition`) |
 | FFT pipeline against `numpy.fft`, 256 to 2,048 points and doubled-size halves | at least 80 dB (unit budget) | 86.9 dB worst (low-level input), 94 dB typical | `make test` (`units/fft`) |
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
-| Mutants, 30 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
+| Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
+| Mutants, 38 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 33 killed, 3 proved equivalent (eqy), 2 waived | `make mutants` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership and queue proved unbounded, whole scheduler bounded to depth 30 | `make formal` |
-| Timing at 491.52 MHz, slow corner, before placement | no negative slack | +216 ps worst (ingress commit path), 575,000 cells, 75,800 um2 without RAM macros | `make synth` |
+| Timing at 491.52 MHz, slow corner, before placement | no negative slack | +79.5 ps worst (acquisition gather taps), 799,507 cells, 107,300 um2 without RAM macros | `make synth` |
 
-The estimation-accuracy target is not measured yet, because acquisition is not built. The
-layout (`make pnr`) has not been run. See `doc/known_issues.rst`.
+Line and branch coverage is not measured for the whole suite yet, and the layout
+(`make pnr`) has not been run. See `doc/known_issues.rst`.
