@@ -792,6 +792,7 @@ Estimates are taken in the order their records left. An estimate is dropped
 if its record's generation is not the channel's current one (STALE_GENERATION
 counts), else if its epoch is not the channel's current one (STALE_EPOCH
 counts), else without a count if the channel is neither tracking nor locked.
+When these are checked is given in `Estimates and channel events`_.
 
 The loop works in NCO frequency words. With f_j the frequency in the
 record's job and F the loop output,
@@ -829,6 +830,97 @@ The loop converges for KI > 0 and 2 KP + KI < 2 (both unsigned 0.16), and
 oscillates or diverges outside that region. The block does not check the
 gains. For example KP = 1/8 and KI = 1/2 settle within a few estimates and
 follow a ramp of r spacings per estimate with a steady error of r / KI.
+
+Estimates and channel events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop decides each tracking estimate once, in one cycle that we call its
+decision cycle, against the channel's generation, epoch and state in that
+cycle. Every effect of the estimate follows from that one decision, so an
+estimate acts whole or not at all. The decision has exactly one of these
+outcomes, taken in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Taken when
+     - Effects
+   * - Stale by generation
+     - The record's generation is not the channel's
+     - STALE_GENERATION counts, nothing else
+   * - Stale by epoch
+     - The record's epoch is not the channel's
+     - STALE_EPOCH counts, nothing else
+   * - Dropped
+     - The channel is neither tracking nor locked, or W = 0 without a loss
+       of lock
+     - None
+   * - Loss of lock
+     - One of the losses of lock above
+     - LOCK_LOSS counts, EVENT.LOCK_LOST is set, the channel is acquiring,
+       F goes to the NCO with the epoch raised. RESULT 2 is not written.
+   * - Update
+     - Otherwise
+     - RESULT 2 is written, the new F goes to the NCO without a raise, and
+       the lock count advances (LOCKED counts and EVENT.LOCKED is set on
+       entry to the locked state)
+
+So RESULT 2, the LOCKED and LOCK_LOSS counts and events, the state change
+and the NCO write of one estimate always come together, and a dropped
+estimate counts under its own reason only.
+
+The decision sees every event of its channel that took effect in or before
+its cycle, and none that took effect later:
+
+* An apply of a commit to the channel, including a change to MODE = 0 and a
+  disable, takes effect for the loop 3 cycles after the start-mark beat on
+  ``s_axis`` at which it applies, and within 3 cycles of the acceptance of a
+  commit that applies at once. Every apply raises the generation, so an
+  estimate of a record started before the apply and decided after it is
+  stale by generation.
+* An acquisition write-back takes effect for the loop in its own cycle. It
+  raises the epoch, so an estimate decided after it is stale by epoch. A
+  decision that falls in the cycle of a write-back waits one cycle.
+* A loss of lock is itself a decision. Estimates of one channel are decided
+  in the order their records left, so the estimates after a loss are stale
+  by epoch.
+
+Events of other channels have no effect on the decision.
+
+The decision cycle comes L cycles after the record's last beat leaves on
+``m_axis`` (its ``tlast`` handshake). L is 115 to 119 cycles when the
+record's tracking pilots are at least 8 bins apart and the last one is at
+least 8 bins below N. Pilots packed closer than that, or nearer to the end of
+the record, add up to 4 cycles each to the upper bound. With T the cycle of
+the last beat, S the cycle of the start-mark beat at which a commit applies
+and B the cycle of a write-back, the outcomes for such records are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Estimate before the event
+     - Order free
+     - Estimate after the event
+   * - Apply at a start mark (any commit, MODE = 0, or a disable)
+     - T <= S - 117, outcome from the old configuration and state
+     - S - 116 <= T <= S - 113, either outcome
+     - T >= S - 112, stale by generation
+   * - Acquisition write-back
+     - T <= B - 120, outcome from the state before the write-back
+     - B - 119 <= T <= B - 116, either outcome
+     - T >= B - 115, stale by epoch
+
+In the order-free window the outcome is one of the two in its row and no
+other, and it is whole. For example, a locked channel whose estimate finds a
+neighbor above its peak meets a write-back in the window. Either the loss
+comes first (LOCK_LOSS counts, the NCO receives F with a raise) and the
+write-back then sets tracking and writes its own frequency, or the estimate
+is stale by epoch and only the write-back acts. In both cases the pending
+NCO frequency is the write-back's and the channel is tracking. An estimate
+decided before a change to MODE = 0 may leave its F pending for the NCO,
+which the next record job takes unless the host writes NCO_FREQUENCY first.
 
 Registers
 ---------
@@ -1123,9 +1215,10 @@ Concurrent access
    * - Acquisition or loop write of the NCO and a host NCO_FREQUENCY write,
        same channel, same cycle
      - The hardware value becomes pending
-   * - Tracking estimate and loss of lock or a commit of the same channel
-     - Estimates are checked against the generation, epoch and state
-       current when they leave the estimator
+   * - Tracking estimate and an apply, a write-back or a loss of lock of
+       the same channel
+     - One decision per estimate, with the windows of `Estimates and
+       channel events`_
    * - Host EVENT clear and a hardware set of the same bit
      - The bit stays set
    * - COUNTER_CLEAR and a count of the same counter
