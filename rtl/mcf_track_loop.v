@@ -1,12 +1,11 @@
 `include "mcf_defs.vh"
 
 // Tracking loop: channel states, PI loop filter and lock decisions for every
-// channel, with the contexts in flops. An estimate is checked against
-// generation, epoch and state in the cycle it arrives, then waits in a
-// four-entry queue for one sequential datapath, whose NCO and RESULT 2 writes
-// appear nine cycles after the estimate leaves the queue (ten after it reaches
-// an idle loop). Write-backs and applies act at once and come before an
-// estimate that arrives in the same cycle.
+// channel, with the contexts in flops. Estimates wait in a four-entry queue
+// for one sequential datapath. Each estimate is decided once, in the commit
+// step nine cycles after it leaves the queue (ten after it reaches an idle
+// loop), against the generation, epoch and state of that cycle, and its NCO
+// write, RESULT 2, lock counts and state change all follow that decision.
 module mcf_track_loop #(
     parameter NUM_CHANNELS = 16
 ) (
@@ -113,26 +112,14 @@ module mcf_track_loop #(
     end
   endfunction
 
-  // Arrival and write-back lookups
+  // Write-back lookup
   wire est_tracking = est_valid && est_source;
-  wire [CW-1:0] arrival_channel = est_tag[`MCF_TRK_TAG_CHANNEL];
-  reg [GW-1:0] arrival_generation;
-  reg [EW-1:0] arrival_epoch;
-  reg [SW-1:0] arrival_state;
   reg [SW-1:0] writeback_state;
   integer lookup_index;
 
   always @(*) begin
-    arrival_generation = {GW{1'b0}};
-    arrival_epoch = {EW{1'b0}};
-    arrival_state = `MCF_STATE_HOST;
     writeback_state = `MCF_STATE_HOST;
     for (lookup_index = 0; lookup_index < NUM_CHANNELS; lookup_index = lookup_index + 1) begin
-      if (arrival_channel == lookup_index[CW-1:0]) begin
-        arrival_generation = channel_generation[lookup_index*GW+:GW];
-        arrival_epoch = channel_epoch[lookup_index*EW+:EW];
-        arrival_state = channel_state[lookup_index*SW+:SW];
-      end
       if (acquired_channel == lookup_index[CW-1:0]) begin
         writeback_state = channel_state[lookup_index*SW+:SW];
       end
@@ -144,23 +131,59 @@ module mcf_track_loop #(
   wire writeback_accept = acquired_valid && writeback_state != `MCF_STATE_HOST &&
       !(apply_valid && apply_channel == acquired_channel);
 
-  // Datapath state used by the queue marks
+  // Epoch raises of applies. The derotator shows an apply's raise two cycles
+  // after the apply, while generation, enable and mode change with it, so we
+  // keep the raise in flight here to see the whole apply at once.
+  reg [NUM_CHANNELS-1:0] enable_before_reg;
+  reg [NUM_CHANNELS-1:0] mode_before_reg;
+  reg apply_raise_reg;
+  reg [CW-1:0] apply_raise_channel_reg;
+  reg apply_enable_before;
+  reg apply_mode_before;
+  reg apply_enable_now;
+  reg apply_mode_now;
+  integer apply_index;
+
+  always @(*) begin
+    apply_enable_before = 1'b0;
+    apply_mode_before = `MCF_MODE_HOST;
+    apply_enable_now = 1'b0;
+    apply_mode_now = `MCF_MODE_HOST;
+    for (apply_index = 0; apply_index < NUM_CHANNELS; apply_index = apply_index + 1) begin
+      if (apply_channel == apply_index[CW-1:0]) begin
+        apply_enable_before = enable_before_reg[apply_index];
+        apply_mode_before = mode_before_reg[apply_index];
+        apply_enable_now = channel_enable[apply_index];
+        apply_mode_now = channel_mode[apply_index];
+      end
+    end
+  end
+
+  wire apply_raise = apply_valid &&
+      (apply_mode_now != apply_mode_before || (apply_enable_now && !apply_enable_before));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_before_reg <= {NUM_CHANNELS{1'b0}};
+      mode_before_reg   <= {NUM_CHANNELS{`MCF_MODE_HOST}};
+      apply_raise_reg   <= 1'b0;
+    end else begin
+      enable_before_reg <= channel_enable;
+      mode_before_reg   <= channel_mode;
+      apply_raise_reg   <= apply_raise;
+    end
+  end
+
+  always @(posedge clk) begin
+    apply_raise_channel_reg <= apply_channel;
+  end
+
+  // Datapath state
   reg [STEPS-1:0] step_reg;
   reg [CW-1:0] op_channel_reg;
   reg decision_loss_reg;
   wire busy = |step_reg;
   wire commit_fire = step_reg[STEP_COMMIT] && !acquired_valid;
-  wire loss_commit = commit_fire && decision_loss_reg;
-
-  // An estimate is stale by epoch also when a raise of its channel has been
-  // decided but has not reached the derotator yet.
-  wire arrival_raise = (estimate_write_valid && estimate_write_raise &&
-      estimate_write_channel == arrival_channel) ||
-      (writeback_accept && acquired_channel == arrival_channel) ||
-      (loss_commit && op_channel_reg == arrival_channel);
-  wire arrival_stale_generation = est_tag[`MCF_TRK_TAG_GENERATION] != arrival_generation;
-  wire arrival_stale_epoch = est_tag[`MCF_TRK_TAG_EPOCH] != arrival_epoch || arrival_raise;
-  wire arrival_idle = !tracking_state(arrival_state);
 
   // Estimate queue
   reg [CW-1:0] queue_channel_reg[0:QUEUE_DEPTH-1];
@@ -170,10 +193,8 @@ module mcf_track_loop #(
   reg [PW-1:0] queue_peak_reg[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_empty_reg;
   reg [QUEUE_DEPTH-1:0] queue_neighbor_reg;
-  reg [QUEUE_DEPTH-1:0] queue_stale_generation_reg;
-  reg [QUEUE_DEPTH-1:0] queue_stale_epoch_reg;
-  reg [QUEUE_DEPTH-1:0] queue_idle_reg;
-  reg [QUEUE_DEPTH-1:0] queue_superseded_reg;
+  reg [GW-1:0] queue_generation_reg[0:QUEUE_DEPTH-1];
+  reg [EW-1:0] queue_epoch_reg[0:QUEUE_DEPTH-1];
   reg [QUEUE_POINTER_W-1:0] queue_write_reg;
   reg [QUEUE_POINTER_W-1:0] queue_read_reg;
   reg [QUEUE_COUNT_W-1:0] queue_count_reg;
@@ -185,12 +206,6 @@ module mcf_track_loop #(
   wire queue_overflow = est_tracking && queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire queue_pop = queue_count_reg != {QUEUE_COUNT_W{1'b0}} && !busy;
-
-  wire [CW-1:0] head_channel = queue_channel_reg[queue_read_reg];
-  wire head_stale_generation = queue_stale_generation_reg[queue_read_reg];
-  wire head_stale_epoch = queue_stale_epoch_reg[queue_read_reg];
-  wire head_drop = head_stale_generation || head_stale_epoch || queue_idle_reg[queue_read_reg];
-  wire op_start = queue_pop && !head_drop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -209,30 +224,20 @@ module mcf_track_loop #(
     end
   end
 
-  // Entries take the marks of later raises and write-backs of their channel
   integer entry;
 
   always @(posedge clk) begin
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       if (queue_push && queue_write_reg == entry[QUEUE_POINTER_W-1:0]) begin
-        queue_channel_reg[entry]          <= arrival_channel;
-        queue_size_reg[entry]             <= est_tag[`MCF_TRK_TAG_SIZE];
-        queue_frequency_reg[entry]        <= est_tag[`MCF_TRK_TAG_FREQUENCY];
-        queue_delta_reg[entry]            <= est_delta;
-        queue_peak_reg[entry]             <= est_peak_max;
-        queue_empty_reg[entry]            <= est_empty;
-        queue_neighbor_reg[entry]         <= est_neighbor_above;
-        queue_stale_generation_reg[entry] <= arrival_stale_generation;
-        queue_stale_epoch_reg[entry]      <= arrival_stale_epoch;
-        queue_idle_reg[entry]             <= arrival_idle;
-        queue_superseded_reg[entry]       <= 1'b0;
-      end else begin
-        if (loss_commit && queue_channel_reg[entry] == op_channel_reg) begin
-          queue_stale_epoch_reg[entry] <= 1'b1;
-        end
-        if (writeback_accept && queue_channel_reg[entry] == acquired_channel) begin
-          queue_superseded_reg[entry] <= 1'b1;
-        end
+        queue_channel_reg[entry]    <= est_tag[`MCF_TRK_TAG_CHANNEL];
+        queue_size_reg[entry]       <= est_tag[`MCF_TRK_TAG_SIZE];
+        queue_generation_reg[entry] <= est_tag[`MCF_TRK_TAG_GENERATION];
+        queue_epoch_reg[entry]      <= est_tag[`MCF_TRK_TAG_EPOCH];
+        queue_frequency_reg[entry]  <= est_tag[`MCF_TRK_TAG_FREQUENCY];
+        queue_delta_reg[entry]      <= est_delta;
+        queue_peak_reg[entry]       <= est_peak_max;
+        queue_empty_reg[entry]      <= est_empty;
+        queue_neighbor_reg[entry]   <= est_neighbor_above;
       end
     end
   end
@@ -241,7 +246,7 @@ module mcf_track_loop #(
   always @(posedge clk) begin
     if (!rst_n) begin
       step_reg <= {STEPS{1'b0}};
-    end else if (op_start) begin
+    end else if (queue_pop) begin
       step_reg <= {{(STEPS - 1) {1'b0}}, 1'b1};
     end else if (step_reg[STEP_COMMIT]) begin
       if (commit_fire) begin
@@ -257,33 +262,29 @@ module mcf_track_loop #(
   reg [FW-1:0] op_frequency_reg;
   reg signed [DW-1:0] op_delta_reg;
   reg [PW-1:0] op_peak_reg;
+  reg [GW-1:0] op_generation_reg;
+  reg [EW-1:0] op_epoch_reg;
   reg op_empty_reg;
   reg op_neighbor_reg;
-  reg op_superseded_reg;
 
   always @(posedge clk) begin
     if (queue_pop) begin
-      op_channel_reg   <= head_channel;
-      op_size_reg      <= queue_size_reg[queue_read_reg];
-      op_frequency_reg <= queue_frequency_reg[queue_read_reg];
-      op_delta_reg     <= queue_delta_reg[queue_read_reg];
-      op_peak_reg      <= queue_peak_reg[queue_read_reg];
-      op_empty_reg     <= queue_empty_reg[queue_read_reg];
-      op_neighbor_reg  <= queue_neighbor_reg[queue_read_reg];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (queue_pop) begin
-      op_superseded_reg <= queue_superseded_reg[queue_read_reg] ||
-          (writeback_accept && acquired_channel == head_channel);
-    end else if (writeback_accept && acquired_channel == op_channel_reg) begin
-      op_superseded_reg <= 1'b1;
+      op_channel_reg    <= queue_channel_reg[queue_read_reg];
+      op_size_reg       <= queue_size_reg[queue_read_reg];
+      op_generation_reg <= queue_generation_reg[queue_read_reg];
+      op_epoch_reg      <= queue_epoch_reg[queue_read_reg];
+      op_frequency_reg  <= queue_frequency_reg[queue_read_reg];
+      op_delta_reg      <= queue_delta_reg[queue_read_reg];
+      op_peak_reg       <= queue_peak_reg[queue_read_reg];
+      op_empty_reg      <= queue_empty_reg[queue_read_reg];
+      op_neighbor_reg   <= queue_neighbor_reg[queue_read_reg];
     end
   end
 
   // Context and settings of the estimate's channel
   reg [SW-1:0] context_state;
+  reg [GW-1:0] context_generation;
+  reg [EW-1:0] context_epoch;
   reg [FW-1:0] context_integral;
   reg [FW-1:0] context_output;
   reg [RUN_W-1:0] context_small_run;
@@ -296,6 +297,8 @@ module mcf_track_loop #(
 
   always @(*) begin
     context_state = `MCF_STATE_HOST;
+    context_generation = {GW{1'b0}};
+    context_epoch = {EW{1'b0}};
     context_integral = {FW{1'b0}};
     context_output = {FW{1'b0}};
     context_small_run = {RUN_W{1'b0}};
@@ -304,6 +307,8 @@ module mcf_track_loop #(
     for (context_index = 0; context_index < NUM_CHANNELS; context_index = context_index + 1) begin
       if (op_channel_reg == context_index[CW-1:0]) begin
         context_state = channel_state[context_index*SW+:SW];
+        context_generation = channel_generation[context_index*GW+:GW];
+        context_epoch = channel_epoch[context_index*EW+:EW];
         context_integral = integral_reg[context_index];
         context_output = output_reg[context_index];
         context_small_run = small_run_reg[context_index];
@@ -473,12 +478,20 @@ module mcf_track_loop #(
     end
   end
 
-  // Step 8: commit. It waits out a write-back cycle, which owns the NCO port,
-  // and writes nothing of its own where an apply or write-back came after the
-  // estimate arrived.
-  wire superseded = op_superseded_reg || !tracking_state(context_state);
-  wire update_commit = commit_fire && !decision_loss_reg && !decision_hold_reg;
-  wire context_write = commit_fire && !decision_hold_reg && !superseded;
+  // Step 8: the decision. It waits out a write-back cycle, which owns the NCO
+  // port, and so sees the write-back's raise in flight in the next cycle. An
+  // epoch raise counts from the cycle it is issued, before the derotator
+  // shows it.
+  wire raise_in_flight = (estimate_write_valid && estimate_write_raise &&
+      estimate_write_channel == op_channel_reg) ||
+      (apply_raise && apply_channel == op_channel_reg) ||
+      (apply_raise_reg && apply_raise_channel_reg == op_channel_reg);
+  wire stale_generation = op_generation_reg != context_generation;
+  wire stale_epoch = op_epoch_reg != context_epoch || raise_in_flight;
+  wire decision_accept = !stale_generation && !stale_epoch && tracking_state(context_state);
+  wire loss_commit = commit_fire && decision_accept && decision_loss_reg;
+  wire update_commit = commit_fire && decision_accept && !decision_loss_reg && !decision_hold_reg;
+  wire context_write = loss_commit || update_commit;
   wire [SW-1:0] commit_state = decision_loss_reg ? `MCF_STATE_ACQUIRE :
       decision_lock_reg ? `MCF_STATE_LOCKED : state_step_reg;
 
@@ -547,8 +560,8 @@ module mcf_track_loop #(
       lock_loss_valid        <= 1'b0;
     end else begin
       error_write_valid      <= update_commit;
-      stale_generation_valid <= queue_pop && head_stale_generation;
-      stale_epoch_valid      <= queue_pop && !head_stale_generation && head_stale_epoch;
+      stale_generation_valid <= commit_fire && stale_generation;
+      stale_epoch_valid      <= commit_fire && !stale_generation && stale_epoch;
       lock_loss_valid        <= loss_commit;
     end
   end
@@ -556,8 +569,8 @@ module mcf_track_loop #(
   always @(posedge clk) begin
     error_write_channel      <= op_channel_reg;
     error_write_value        <= result_reg;
-    stale_epoch_channel      <= head_channel;
-    stale_generation_channel <= head_channel;
+    stale_epoch_channel      <= op_channel_reg;
+    stale_generation_channel <= op_channel_reg;
     lock_loss_channel        <= op_channel_reg;
   end
 

@@ -7,7 +7,7 @@ import random
 
 import cocotb
 
-from tracking_bench import CHANNELS, Harness, LoopMonitor
+from tracking_bench import CHANNELS, QUIET, Harness, LoopBench
 from tracking_model import (
     STATE_ACQUIRE,
     STATE_HOST,
@@ -15,133 +15,12 @@ from tracking_model import (
     STATE_TRACK,
     TAG_FIELDS,
     ChannelSettings,
-    LoopModel,
     pack,
 )
-
-QUIET = 16
 
 
 def seed_of(name):
     return int(os.environ.get("RANDOM_SEED_BASE", "1")) * 1000 + sum(map(ord, name))
-
-
-class LoopBench:
-    """Drives events cycle by cycle and feeds the same events to the model in order."""
-
-    def __init__(self, harness):
-        self.harness = harness
-        self.dut = harness.dut
-        self.monitor = LoopMonitor(harness)
-        self.model = LoopModel(CHANNELS)
-        self.raise_at = []
-        for channel in range(CHANNELS):
-            self.configure(channel, ChannelSettings())
-
-    def configure(self, channel, settings):
-        self.model.settings[channel] = settings
-        self.harness.config[channel] = settings.word()
-
-    async def cycle(self, applies=(), write_back=None, estimate=None):
-        """One cycle with at most one of each event; the model takes them in that order."""
-        harness = self.harness
-        dut = self.dut
-        actions = []
-        for channel, enable, mode in applies:
-            # The apply raises the generation, and the epoch if MODE changed or the
-            # channel was enabled, which reaches the derotator two cycles later
-            raise_epoch = mode != self.model.mode[channel] or (enable and not self.model.enable[channel])
-            self.model.apply(channel, enable, mode)
-            self.model.generation[channel] = (self.model.generation[channel] + 1) & 3
-            if raise_epoch:
-                self.model.epoch[channel] = (self.model.epoch[channel] + 1) & 0xF
-                self.raise_at.append((harness.cycle + 3, channel))
-            actions.append(("apply", channel, enable, mode))
-        if write_back is not None:
-            self.model.write_back(*write_back)
-            actions.append(("write_back",) + tuple(write_back))
-        if estimate is not None:
-            fields = dict(estimate)
-            fields.setdefault("generation", self.model.generation[fields["channel"]])
-            fields.setdefault("epoch", self.model.epoch[fields["channel"]])
-            fields.setdefault("size", 0)
-            fields.setdefault("empty", 0)
-            fields.setdefault("neighbor_above", 0)
-            fields.setdefault("peak_max", 1 << 22)
-            outcome = self.model.estimate(**fields)
-            actions.append(("estimate", fields, outcome))
-
-        def drive():
-            for due, channel in list(self.raise_at):
-                if due <= harness.cycle:
-                    harness.epoch[channel] = (harness.epoch[channel] + 1) & 0xF
-                    self.raise_at.remove((due, channel))
-            for action in actions:
-                if action[0] == "apply":
-                    _, channel, enable, mode = action
-                    harness.enable[channel] = enable
-                    harness.mode[channel] = mode
-                    harness.generation[channel] = self.model.generation[channel]
-                    dut.apply_valid.value = 1
-                    dut.apply_channel.value = channel
-                elif action[0] == "write_back":
-                    _, channel, frequency = action
-                    dut.acquired_valid.value = 1
-                    dut.acquired_channel.value = channel
-                    dut.acquired_frequency.value = frequency & 0xFFFFFFFF
-                else:
-                    fields = action[1]
-                    dut.est_valid.value = 1
-                    dut.est_source.value = 1
-                    dut.est_tag.value = pack(
-                        TAG_FIELDS, channel=fields["channel"], size=fields["size"],
-                        generation=fields["generation"], epoch=fields["epoch"],
-                        frequency=fields["frequency"],
-                    )
-                    dut.est_delta.value = fields["delta"] & 0xFFFFF
-                    dut.est_empty.value = fields["empty"]
-                    dut.est_neighbor_above.value = fields["neighbor_above"]
-                    dut.est_peak_max.value = fields["peak_max"]
-
-        await harness.step(drive)
-        return [action[2] for action in actions if action[0] == "estimate"]
-
-    async def quiet(self, cycles=QUIET):
-        for _ in range(cycles):
-            await self.cycle()
-
-    def check(self, label=""):
-        """Every output so far matches the model, in order, and so do the states."""
-        model = self.model
-        monitor = self.monitor
-        assert monitor.stale_generation == model.stale_generation, (
-            f"{label}: STALE_GENERATION {monitor.stale_generation} != {model.stale_generation}"
-        )
-        assert monitor.stale_epoch == model.stale_epoch, (
-            f"{label}: STALE_EPOCH {monitor.stale_epoch} != {model.stale_epoch}"
-        )
-        assert monitor.lock_loss == model.lock_loss, (
-            f"{label}: LOCK_LOSS {monitor.lock_loss} != {model.lock_loss}"
-        )
-        assert monitor.result_writes == model.result_writes, (
-            f"{label}: RESULT 2 {[(c, hex(v)) for c, v in monitor.result_writes]} != "
-            f"{[(c, hex(v)) for c, v in model.result_writes]}"
-        )
-        assert monitor.nco_writes == model.nco_writes, (
-            f"{label}: NCO writes {[(c, hex(v), r) for c, v, r in monitor.nco_writes]} != "
-            f"{[(c, hex(v), r) for c, v, r in model.nco_writes]}"
-        )
-        assert monitor.states() == model.state, f"{label}: states {monitor.states()} != {model.state}"
-        acquiring = [int(state == STATE_ACQUIRE) for state in model.state]
-        assert monitor.acquiring() == acquiring, f"{label}: acquiring flags"
-
-    async def enter_tracking(self, channel, frequency, settings=None):
-        if settings is not None:
-            self.configure(channel, settings)
-        await self.cycle(applies=[(channel, 1, 1)])
-        await self.quiet(4)
-        await self.cycle(write_back=(channel, frequency))
-        await self.quiet()
 
 
 def small_delta(generator, spacing_fraction):
@@ -495,7 +374,8 @@ async def test_same_cycle_order(dut):
     await bench.cycle(write_back=(10, 0x0A100000),
                       estimate=dict(channel=10, frequency=0x0A000000, delta=10, epoch=epoch))
     await bench.cycle(estimate=dict(channel=10, frequency=0x0A000000, delta=10, epoch=epoch))
-    await bench.quiet()
+    # The second estimate waits for the first one's decision
+    await bench.quiet(2 * QUIET)
     bench.check("write-back and estimate")
     assert model.stale_epoch == [10, 10]
     await bench.cycle(estimate=dict(channel=10, frequency=0x0A100000, delta=10))

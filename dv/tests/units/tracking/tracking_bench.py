@@ -4,9 +4,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from tracking_model import CONFIG_W
+from tracking_model import CONFIG_W, STATE_ACQUIRE, TAG_FIELDS, ChannelSettings, LoopModel, pack
 
 CHANNELS = 16
+QUIET = 16
 
 
 class Harness:
@@ -162,3 +163,141 @@ class LoopMonitor:
     def acquiring(self):
         word = int(self.harness.dut.channel_acquiring.value)
         return [(word >> c) & 1 for c in range(CHANNELS)]
+
+
+class LoopBench:
+    """Drives loop events cycle by cycle and feeds the same events to the model.
+
+    cycle() hands its events to the model in the order applies, write-back,
+    estimate and drives them in one cycle. step() only drives, for tests that
+    order the model's events themselves.
+    """
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.dut = harness.dut
+        self.monitor = LoopMonitor(harness)
+        self.model = LoopModel(CHANNELS)
+        self.raise_at = []
+        for channel in range(CHANNELS):
+            self.configure(channel, ChannelSettings())
+
+    def configure(self, channel, settings):
+        self.model.settings[channel] = settings
+        self.harness.config[channel] = settings.word()
+
+    def model_apply(self, channel, enable, mode):
+        """The apply raises the generation, and the epoch if MODE changed or the
+        channel was enabled."""
+        model = self.model
+        raise_epoch = mode != model.mode[channel] or (enable and not model.enable[channel])
+        model.apply(channel, enable, mode)
+        model.generation[channel] = (model.generation[channel] + 1) & 3
+        if raise_epoch:
+            model.epoch[channel] = (model.epoch[channel] + 1) & 0xF
+
+    def estimate_fields(self, estimate):
+        """The estimate's tag and data, with the channel's current generation and epoch
+        unless given."""
+        fields = dict(estimate)
+        fields.setdefault("generation", self.model.generation[fields["channel"]])
+        fields.setdefault("epoch", self.model.epoch[fields["channel"]])
+        fields.setdefault("size", 0)
+        fields.setdefault("empty", 0)
+        fields.setdefault("neighbor_above", 0)
+        fields.setdefault("peak_max", 1 << 22)
+        return fields
+
+    async def step(self, applies=(), write_back=None, estimate=None):
+        """One cycle with at most one of each event, driven only. The estimate's fields
+        must be complete."""
+        harness = self.harness
+        dut = self.dut
+
+        def drive():
+            for due, channel in list(self.raise_at):
+                if due <= harness.cycle:
+                    harness.epoch[channel] = (harness.epoch[channel] + 1) & 0xF
+                    self.raise_at.remove((due, channel))
+            for channel, enable, mode in applies:
+                # Generation, enable and mode change with the apply, and the epoch
+                # raise reaches the derotator two cycles later
+                raise_epoch = mode != harness.mode[channel] or (enable and not harness.enable[channel])
+                if raise_epoch:
+                    self.raise_at.append((harness.cycle + 2, channel))
+                harness.enable[channel] = enable
+                harness.mode[channel] = mode
+                harness.generation[channel] = (harness.generation[channel] + 1) & 3
+                dut.apply_valid.value = 1
+                dut.apply_channel.value = channel
+            if write_back is not None:
+                channel, frequency = write_back
+                dut.acquired_valid.value = 1
+                dut.acquired_channel.value = channel
+                dut.acquired_frequency.value = frequency & 0xFFFFFFFF
+            if estimate is not None:
+                fields = estimate
+                dut.est_valid.value = 1
+                dut.est_source.value = 1
+                dut.est_tag.value = pack(
+                    TAG_FIELDS, channel=fields["channel"], size=fields["size"],
+                    generation=fields["generation"], epoch=fields["epoch"],
+                    frequency=fields["frequency"],
+                )
+                dut.est_delta.value = fields["delta"] & 0xFFFFF
+                dut.est_empty.value = fields["empty"]
+                dut.est_neighbor_above.value = fields["neighbor_above"]
+                dut.est_peak_max.value = fields["peak_max"]
+
+        await harness.step(drive)
+
+    async def cycle(self, applies=(), write_back=None, estimate=None):
+        """One cycle with at most one of each event; the model takes them in that order."""
+        for channel, enable, mode in applies:
+            self.model_apply(channel, enable, mode)
+        if write_back is not None:
+            self.model.write_back(*write_back)
+        outcomes = []
+        fields = None
+        if estimate is not None:
+            fields = self.estimate_fields(estimate)
+            outcomes.append(self.model.estimate(**fields))
+        await self.step(applies, write_back, fields)
+        return outcomes
+
+    async def quiet(self, cycles=QUIET):
+        for _ in range(cycles):
+            await self.cycle()
+
+    def check(self, label=""):
+        """Every output so far matches the model, in order, and so do the states."""
+        model = self.model
+        monitor = self.monitor
+        assert monitor.stale_generation == model.stale_generation, (
+            f"{label}: STALE_GENERATION {monitor.stale_generation} != {model.stale_generation}"
+        )
+        assert monitor.stale_epoch == model.stale_epoch, (
+            f"{label}: STALE_EPOCH {monitor.stale_epoch} != {model.stale_epoch}"
+        )
+        assert monitor.lock_loss == model.lock_loss, (
+            f"{label}: LOCK_LOSS {monitor.lock_loss} != {model.lock_loss}"
+        )
+        assert monitor.result_writes == model.result_writes, (
+            f"{label}: RESULT 2 {[(c, hex(v)) for c, v in monitor.result_writes]} != "
+            f"{[(c, hex(v)) for c, v in model.result_writes]}"
+        )
+        assert monitor.nco_writes == model.nco_writes, (
+            f"{label}: NCO writes {[(c, hex(v), r) for c, v, r in monitor.nco_writes]} != "
+            f"{[(c, hex(v), r) for c, v, r in model.nco_writes]}"
+        )
+        assert monitor.states() == model.state, f"{label}: states {monitor.states()} != {model.state}"
+        acquiring = [int(state == STATE_ACQUIRE) for state in model.state]
+        assert monitor.acquiring() == acquiring, f"{label}: acquiring flags"
+
+    async def enter_tracking(self, channel, frequency, settings=None):
+        if settings is not None:
+            self.configure(channel, settings)
+        await self.cycle(applies=[(channel, 1, 1)])
+        await self.quiet(4)
+        await self.cycle(write_back=(channel, frequency))
+        await self.quiet()
