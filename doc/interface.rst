@@ -875,10 +875,10 @@ its cycle, and none that took effect later:
 
 * An apply of a commit to the channel, including a change to MODE = 0 and a
   disable, takes effect for the loop 3 cycles after the start-mark beat on
-  ``s_axis`` at which it applies, and within 3 cycles of the acceptance of a
-  commit that applies at once. Every apply raises the generation, so an
-  estimate of a record started before the apply and decided after it is
-  stale by generation.
+  ``s_axis`` at which it applies, and 2 cycles after the acceptance of a
+  commit that applies at once (a disable). Every apply raises the
+  generation, so an estimate of a record started before the apply and
+  decided after it is stale by generation.
 * An acquisition write-back takes effect for the loop in its own cycle. It
   raises the epoch, so an estimate decided after it is stale by epoch. A
   decision that falls in the cycle of a write-back waits one cycle.
@@ -893,8 +893,9 @@ The decision cycle comes L cycles after the record's last beat leaves on
 record's tracking pilots are at least 8 bins apart and the last one is at
 least 8 bins below N. Pilots packed closer than that, or nearer to the end of
 the record, add up to 4 cycles each to the upper bound. With T the cycle of
-the last beat, S the cycle of the start-mark beat at which a commit applies
-and B the cycle of a write-back, the outcomes for such records are:
+the last beat, S the cycle of the start-mark beat at which a commit applies,
+A the cycle in which a commit that applies at once is accepted and B the
+cycle of a write-back, the outcomes for such records are:
 
 .. list-table::
    :header-rows: 1
@@ -903,10 +904,15 @@ and B the cycle of a write-back, the outcomes for such records are:
      - Estimate before the event
      - Order free
      - Estimate after the event
-   * - Apply at a start mark (any commit, MODE = 0, or a disable)
+   * - Apply at a start mark (a commit to an enabled channel that keeps
+       it enabled, MODE = 0 included)
      - T <= S - 117, outcome from the old configuration and state
      - S - 116 <= T <= S - 113, either outcome
      - T >= S - 112, stale by generation
+   * - Apply at once (a disable)
+     - T <= A - 118, outcome from the old configuration and state
+     - A - 117 <= T <= A - 114, either outcome
+     - T >= A - 113, stale by generation
    * - Acquisition write-back
      - T <= B - 120, outcome from the state before the write-back
      - B - 119 <= T <= B - 116, either outcome
