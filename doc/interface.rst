@@ -889,10 +889,10 @@ its cycle, and none that took effect later:
 Events of other channels have no effect on the decision.
 
 The decision cycle comes L cycles after the record's last beat leaves on
-``m_axis`` (its ``tlast`` handshake). L is 115 to 119 cycles when the
+``m_axis`` (its ``tlast`` handshake). L is 111 to 118 cycles when the
 record's tracking pilots are at least 8 bins apart and the last one is at
-least 8 bins below N. Pilots packed closer than that, or nearer to the end of
-the record, add up to 4 cycles each to the upper bound. With T the cycle of
+least 16 bins below N. Pilots packed closer than that, or nearer to the end
+of the record, add up to 4 cycles each to the upper bound. With T the cycle of
 the last beat, S the cycle of the start-mark beat at which a commit applies,
 A the cycle in which a commit that applies at once is accepted and B the
 cycle of a write-back, the outcomes for such records are:
@@ -906,17 +906,17 @@ cycle of a write-back, the outcomes for such records are:
      - Estimate after the event
    * - Apply at a start mark (a commit to an enabled channel that keeps
        it enabled, MODE = 0 included)
-     - T <= S - 117, outcome from the old configuration and state
-     - S - 116 <= T <= S - 113, either outcome
-     - T >= S - 112, stale by generation
+     - T <= S - 116, outcome from the old configuration and state
+     - S - 115 <= T <= S - 109, either outcome
+     - T >= S - 108, stale by generation
    * - Apply at once (a disable)
-     - T <= A - 118, outcome from the old configuration and state
-     - A - 117 <= T <= A - 114, either outcome
-     - T >= A - 113, stale by generation
+     - T <= A - 117, outcome from the old configuration and state
+     - A - 116 <= T <= A - 110, either outcome
+     - T >= A - 109, stale by generation
    * - Acquisition write-back
-     - T <= B - 120, outcome from the state before the write-back
-     - B - 119 <= T <= B - 116, either outcome
-     - T >= B - 115, stale by epoch
+     - T <= B - 119, outcome from the state before the write-back
+     - B - 118 <= T <= B - 112, either outcome
+     - T >= B - 111, stale by epoch
 
 In the order-free window the outcome is one of the two in its row and no
 other, and it is whole. For example, a locked channel whose estimate finds a
