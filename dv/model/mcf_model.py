@@ -246,6 +246,8 @@ class ChannelModel:
         self.restart = True
         self.symbol_number = 0
         self.generation = 0
+        self.started = 0
+        self.cut = 0
         self._clear_frame()
 
     def _clear_frame(self):
@@ -273,7 +275,23 @@ class ChannelModel:
             self.restart = True
             self._clear_frame()
         if not config.enable:
+            # A symbol still arriving at a disable is dropped without a count
+            if self.in_symbol and not self.discarding:
+                self.cut += 1
             self._clear_frame()
+
+    def symbol_fates(self):
+        """(settled, unsure) symbol counts for the record count check.
+
+        Every start mark of an enabled channel begins a symbol, and each such symbol either
+        becomes a record or is counted once under DISCARD_POLICED, DISCARD_SHORT,
+        DISCARD_RESERVED or DISCARD_OVERRUN, except a symbol cut by a disable and one still
+        open. Those end without a count, unless the block had already discarded them. The
+        model knows that only where it polices the channel, so elsewhere they are unsure.
+        """
+        still_open = int(self.in_symbol and not self.discarding)
+        unsure = 0 if self.police else self.cut + still_open
+        return self.started - self.cut - still_open, unsure
 
     def host_frequency(self, value):
         self.frequency_pending = value & (PHASE_MODULUS - 1)
@@ -310,6 +328,7 @@ class ChannelModel:
             if self.in_symbol and not self.discarding:
                 self.count(DISCARD_SHORT)
             self._clear_frame()
+            self.started += 1
             self.in_symbol = True
             self.frame_type = kind
             self.frame_start_cycle = cycle

@@ -1013,6 +1013,69 @@ class TopEnv:
                 raise AssertionError(f"channel {channel}: ring still draining after disable")
             await ClockCycles(self.dut.clk, 32)
 
+    async def record_count_faults(self, settle_rounds=8, settle_cycles=2048):
+        """One record per accepted symbol, on every channel whatever its check mode.
+
+        Each start mark of an enabled channel begins a symbol, which leaves exactly one record
+        or is counted once as DISCARD_POLICED, DISCARD_SHORT, DISCARD_RESERVED or
+        DISCARD_OVERRUN (the DROP counters count beats, not symbols). So per channel the
+        records seen must equal the symbols begun minus those four counters, and SYMBOL_ACCEPTED
+        and RECORD_SENT must equal the records seen. A lost or duplicated record of an
+        overdriving or credit-withholding channel fails here, where the in-order subsequence
+        match cannot see it. Records still on their way are waited for a bounded time.
+        Returns the faults, after logging every channel's counts if there are any.
+        """
+        if self._model_beat not in self.source.listeners or self._on_record not in self.monitor.listeners:
+            return ["record count check cannot run: the model no longer sees the stream or the records"]
+        scoreboard = self.scoreboard
+        channels = sorted(
+            set(self.setups)
+            | {c for c, m in enumerate(self.model.channels) if m.started}
+            | {c for c in range(self.model.num_channels) if scoreboard.records[c]}
+        )
+        names = ("DISCARD_POLICED", "DISCARD_SHORT", "DISCARD_RESERVED", "DISCARD_OVERRUN")
+        indices = (mm.DISCARD_POLICED, mm.DISCARD_SHORT, mm.DISCARD_RESERVED, mm.DISCARD_OVERRUN)
+        for round_ in range(settle_rounds + 1):
+            rows = []
+            for c in channels:
+                seen = {k: await self.counter(c, k) for k in indices + (mm.SYMBOL_ACCEPTED, mm.RECORD_SENT)}
+                settled, unsure = self.model.channels[c].symbol_fates()
+                rows.append((c, seen, settled, unsure, len(scoreboard.records[c])))
+            if round_ == settle_rounds or all(records >= seen[mm.SYMBOL_ACCEPTED] for _, seen, _, _, records in rows):
+                break
+            await ClockCycles(self.dut.clk, settle_cycles)
+
+        faults = []
+        failing = set()
+        for c, seen, settled, unsure, records in rows:
+            discards = sum(seen[k] for k in indices)
+            tag = f"channel {c} ({scoreboard.mode.get(c, 'exact')})"
+            found = []
+            saturated = [name for name, k in zip(names + ("SYMBOL_ACCEPTED",), indices + (mm.SYMBOL_ACCEPTED,))
+                         if seen[k] == mm.COUNTER_MAX]
+            if saturated:
+                found.append(f"{tag}: record count check cannot run, {', '.join(saturated)} saturated")
+            elif not settled <= records + discards <= settled + unsure:
+                want = f"{settled - discards}" if not unsure else f"{settled - discards} to {settled + unsure - discards}"
+                found.append(f"{tag}: {records} records, expected {want} ({settled} symbols begun, {discards} counted as discarded)")
+            if seen[mm.SYMBOL_ACCEPTED] != records:
+                found.append(f"{tag}: SYMBOL_ACCEPTED {seen[mm.SYMBOL_ACCEPTED]}, records seen {records}")
+            if seen[mm.RECORD_SENT] != records:
+                found.append(f"{tag}: RECORD_SENT {seen[mm.RECORD_SENT]}, records seen {records}")
+            if found:
+                failing.add(c)
+                faults += found
+        if faults:
+            self.log.error("record count per channel: begun (unsure), records, SYMBOL_ACCEPTED, RECORD_SENT, " + ", ".join(names))
+            for c, seen, settled, unsure, records in rows:
+                flag = "  <-- fails" if c in failing else ""
+                counts = " ".join(f"{seen[k]:5d}" for k in indices)
+                self.log.error(
+                    f"  channel {c:2d} {scoreboard.mode.get(c, 'exact'):11s} {settled:5d} ({unsure}) {records:5d} "
+                    f"{seen[mm.SYMBOL_ACCEPTED]:5d} {seen[mm.RECORD_SENT]:5d} {counts}{flag}"
+                )
+        return faults
+
     async def finish(self, counter_channels=None, check_counters=True):
         """Final checks: no record missing, no protocol or credit fault, and for exact channels
         the block's event counters equal the model's. Raises AssertionError listing every fault."""
@@ -1035,27 +1098,20 @@ class TopEnv:
                     f"channel {c}: {waiting} records match no frequency the channel may use (first {record.symbol}, "
                     f"best SQNR {self.scoreboard.auto[c].best_sqnr:.1f} dB)"
                 )
+        faults += await self.record_count_faults()
         if check_counters:
             for c in counter_channels if counter_channels is not None else self.setups:
                 seen = await self.counters(c)
                 mode = self.scoreboard.mode.get(c, "exact")
                 expected = self.model.channels[c].counters
                 records = len(self.scoreboard.records[c])
-                if seen[mm.RECORD_SENT] != records:
-                    faults.append(f"channel {c}: RECORD_SENT {seen[mm.RECORD_SENT]}, records seen {records}")
                 if mode in ("exact", "auto"):
                     for k in range(mm.DISCARD_OVERRUN + 2):
                         if seen[k] != expected[k]:
                             faults.append(f"channel {c}: counter {k} is {seen[k]}, model {expected[k]}")
-                elif seen[mm.SYMBOL_ACCEPTED] != records:
-                    faults.append(f"channel {c}: SYMBOL_ACCEPTED {seen[mm.SYMBOL_ACCEPTED]}, records {records}")
                 framed = len(self.model.channels[c].sent)
                 if mode == "order" and records != framed:
                     faults.append(f"channel {c}: {records} records for {framed} conforming symbols")
-                if mode == "subsequence":
-                    lost = seen[mm.DISCARD_POLICED] + seen[mm.DISCARD_OVERRUN] + seen[mm.DISCARD_SHORT]
-                    if records + lost != framed:
-                        faults.append(f"channel {c}: {framed} symbols framed, {records} records, {lost} discards counted")
         if self.scoreboard.sqnr:
             values = [s[3] for s in self.scoreboard.sqnr]
             self.log.info(f"{len(values)} records checked, SQNR min {min(values):.1f} dB, median {np.median(values):.1f} dB")
