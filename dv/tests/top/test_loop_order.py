@@ -7,11 +7,35 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import CH_EVENT, CH_NCO_CURRENT, CH_RESULT, CH_STATUS, SQNR_LIMIT_DB, StreamSymbol, TopEnv, channel_base, cycle_now, watchdog
+from env import (
+    CH_COMMIT,
+    CH_EVENT,
+    CH_NCO_CURRENT,
+    CH_RESULT,
+    CH_STATUS,
+    SQNR_LIMIT_DB,
+    STATUS_DRAINING,
+    ChannelSetup,
+    StreamSymbol,
+    TopEnv,
+    channel_base,
+    cycle_now,
+    watchdog,
+)
 from model import mcf_model as mm
 from model import mcf_tracking_model as tm
 from test_tracking import TrackedChannel, default_plan
-from tracking_env import FULL_RATE, commit_now, counter, state_of, to_edge, tracking_spectrum, write_shadow
+from tracking_env import (
+    FULL_RATE,
+    REG_IRQ_ENABLE,
+    BusWatch,
+    commit_now,
+    counter,
+    state_of,
+    to_edge,
+    tracking_spectrum,
+    write_shadow,
+)
 
 # Apply at a start mark S against a record whose last beat left at T: the estimate is decided
 # before the apply for S - T >= 117, after it (stale by generation) for S - T <= 112, and either
@@ -19,6 +43,15 @@ from tracking_env import FULL_RATE, commit_now, counter, state_of, to_edge, trac
 DECIDED_BEFORE = 117
 DECIDED_AFTER = 112
 OFFSETS = (98, 104, 108, 111, 112, 113, 114, 115, 116, 117, 118, 121)
+
+# A disable accepted in cycle A: before for A - T >= 118, stale for A - T <= 113. The
+# acceptance is not visible at the ports. COMMIT_ACCEPTED raises irq IRQ_LAG edges after it,
+# as the enable sweep of the same-cycle commit tests measures, and a disable is timed by the
+# delay from the start of its COMMIT write to irq, measured once on another channel.
+DISABLE_BEFORE = 118
+DISABLE_AFTER = 113
+DISABLE_OFFSETS = (100, 106, 110, 112, 113, 114, 115, 116, 117, 118, 120, 124)
+IRQ_LAG = 4
 
 GAINS = (0x2000, 0x1800)
 MEDIUM_STEP = 0.1
@@ -90,6 +123,8 @@ class LoopTrials:
         self.fresh = True
         self.outcomes = []
         self.faults = tracked.faults
+        self.watch = None
+        self.disable_delay = None
 
     def settings(self):
         return replace(self.plan.loop_settings(), kp=GAINS[self.gain])
@@ -120,19 +155,22 @@ class LoopTrials:
         await self.idle(label)
         self.fresh = False
 
-    async def trial(self, kind, offset, step, mode=1):
+    async def trial(self, kind, offset, step, mode=1, disable=False):
         try:
-            return await self._trial(kind, offset, step, mode)
+            return await self._trial(kind, offset, step, mode, disable)
         finally:
             self.env.monitor.ready_probability = 1.0
             self.env.dut.m_axis_tready.value = 1
 
-    async def _trial(self, kind, offset, step, mode):
-        """Tracking symbol A with the stream moved by step spacings, a commit made pending after
-        A's start mark and applied by tracking symbol B, whose start mark is placed offset cycles
-        after A's record's last beat. Returns the fault texts of this trial."""
+    async def _trial(self, kind, offset, step, mode, disable):
+        """Tracking symbol A with the stream moved by step spacings, then the meeting. For an
+        apply at a start mark, a commit is made pending after A's start mark and tracking
+        symbol B, placed offset cycles after A's record's last beat, applies it. For a
+        disable, the COMMIT write is timed so that its acceptance comes offset cycles after
+        that beat. Returns the fault texts of this trial."""
         env, dut, tracked, channel = self.env, self.env.dut, self.tracked, self.channel
-        label = f"{kind} at S - T = {offset}"
+        event = "A" if disable else "S"
+        label = f"{kind} at {event} - T = {offset}"
         plan = self.plan
         points, prefix = plan.points, plan.prefix
         # A data symbol first, so NCO_CURRENT shows the loop output that A's job will take
@@ -150,23 +188,24 @@ class LoopTrials:
             last_eps = tm.wrap_signed(before.result2) >> 4
             integral = (frequency - (settings.kp * last_eps >> 16)) % tm.WORD
 
-        # Output held while A is framed and transformed, the commit pending meanwhile
+        # Output held while A is framed and transformed, a start-mark commit pending meanwhile
         env.monitor.ready_probability = 0.0
         dut.m_axis_tready.value = 0
         tracked.set_offset(tracked.stream.offset / tracked.spacing + step)
         symbol_a = tracked.send(mm.TYPE_TRACKING)
         new_gain = 1 - self.gain
-        setup = self.setup(mode, new_gain)
+        setup = ChannelSetup(enable=False) if disable else self.setup(mode, new_gain)
         await write_shadow(env, channel, setup)
         start = cycle_now()
         while symbol_a.start_cycle is None:
             if cycle_now() - start > 20000:
                 return [f"{label}: testbench, symbol A never started"]
             await ClockCycles(dut.clk, 4)
-        status = await commit_now(env, channel)
-        env.model.commit(channel, setup.config(), cycle_now())
-        if status & 0x1C or not status & 1:
-            return [f"{label}: commit STATUS {status:#x}, expected accepted and pending"]
+        if not disable:
+            status = await commit_now(env, channel)
+            env.model.commit(channel, setup.config(), cycle_now())
+            if status & 0x1C or not status & 1:
+                return [f"{label}: commit STATUS {status:#x}, expected accepted and pending"]
         records_before = len(env.scoreboard.records[channel])
         start = cycle_now()
         while not (int(dut.m_axis_tvalid.value) and symbol_a.last_cycle is not None):
@@ -174,30 +213,52 @@ class LoopTrials:
                 return [f"{label}: testbench, A's record never became ready"]
             await ClockCycles(dut.clk, 1)
 
-        # Release A's record and drive B's start mark offset cycles after its predicted last beat
+        # Release A's record, and place B's start mark or the disable after its predicted last beat
         release = cycle_now() + 4
         predicted_last = release + points // 2 - 1
-        spectrum = tracking_spectrum(tracked.rng, points, plan.track_pilots)
-        full_b = tracked.stream.symbol(spectrum)
-        driver = cocotb.start_soon(self.drive(full_b, predicted_last + offset))
+        if disable:
+            if int(dut.irq.value):
+                return [f"{label}: testbench, irq is high before the disable"]
+            write_edge = predicted_last + offset + IRQ_LAG - self.disable_delay
+            driver = None
+        else:
+            spectrum = tracking_spectrum(tracked.rng, points, plan.track_pilots)
+            full_b = tracked.stream.symbol(spectrum)
+            driver = cocotb.start_soon(self.drive(full_b, predicted_last + offset))
         await to_edge(dut, release - 1)
         env.monitor.ready_probability = 1.0
         dut.m_axis_tready.value = 1
+        if disable:
+            await to_edge(dut, write_edge)
+            await env.write(channel_base(channel) + CH_COMMIT, 1)
+            env.model.commit(channel, setup.config(), cycle_now())
         if not await env.wait_records(channel, records_before + 1, 4000):
             return [f"{label}: A's record did not leave"]
         record_a = env.scoreboard.records[channel][records_before]
-        first_b = await driver
-        measured = first_b - record_a.last_cycle
-        await to_edge(dut, first_b + 300)
+        if disable:
+            await ClockCycles(dut.clk, 40)
+            irq = next((e for e in self.watch.irq_rises if e > write_edge), None)
+            if irq is None:
+                return [f"{label}: irq did not rise after the disable"]
+            moment = irq - IRQ_LAG
+        else:
+            moment = await driver
+        measured = moment - record_a.last_cycle
+        await to_edge(dut, moment + 300)
         after = await snapshot(env, channel)
 
-        # B's job takes the NCO word that the decision left pending
-        if not await env.wait_records(channel, records_before + 2, 20000):
-            return [f"{label}: B's record did not leave"]
-        record_b = env.scoreboard.records[channel][records_before + 1]
-        used = await env.read(channel_base(channel) + CH_NCO_CURRENT)
+        # B's job takes the NCO word that the decision left pending. A disabled channel has
+        # no next job, so no word is checked there.
+        used = None
+        if not disable:
+            if not await env.wait_records(channel, records_before + 2, 20000):
+                return [f"{label}: B's record did not leave"]
+            record_b = env.scoreboard.records[channel][records_before + 1]
+            used = await env.read(channel_base(channel) + CH_NCO_CURRENT)
+            useful_b = np.asarray(full_b[prefix:], dtype=complex)
         await ClockCycles(dut.clk, 400)
-        self.gain = new_gain
+        if not disable:
+            self.gain = new_gain
         self.fresh = False
 
         # Outcomes allowed by the rule, from the model's loop on A's own bins
@@ -207,8 +268,9 @@ class LoopTrials:
         loop.output = frequency
         loop.state = before.state
         step_result = None if estimate is None else loop.take(estimate.peaks, estimate.uppers, estimate.lowers, plan.order, frequency)
+
         def final_state(state):
-            return tm.STATE_HOST if mode == 0 else state
+            return tm.STATE_HOST if mode == 0 or disable else state
 
         stale = Outcome("stale by generation", 1, 0, None, final_state(before.state), False, False, frequency)
         if step_result is None:
@@ -222,16 +284,16 @@ class LoopTrials:
             acted = Outcome(
                 "update", 0, 0, step_result.eps, final_state(step_result.state), step_result.locked_now, False, output
             )
-        if measured >= DECIDED_BEFORE:
+        before_limit, after_limit = (DISABLE_BEFORE, DISABLE_AFTER) if disable else (DECIDED_BEFORE, DECIDED_AFTER)
+        if measured >= before_limit:
             allowed = [acted]
-        elif measured <= DECIDED_AFTER:
+        elif measured <= after_limit:
             allowed = [stale]
         else:
             allowed = [acted, stale]
 
         # Seen outcome
         changed = after.result2 != before.result2
-        useful_b = np.asarray(full_b[prefix:], dtype=complex)
         seen = {
             "STALE_GENERATION": after.stale_generation - before.stale_generation,
             "STALE_EPOCH": after.stale_epoch - before.stale_epoch,
@@ -240,7 +302,7 @@ class LoopTrials:
             "STATE": after.state,
             "LOCKED": bool(after.events & tm.EVENT_LOCKED),
             "LOCK_LOST": bool(after.events & tm.EVENT_LOCK_LOST),
-            "NCO": f"{used:#010x}",
+            "NCO": "not checked" if used is None else f"{used:#010x}",
         }
         matches = []
         for outcome in allowed:
@@ -259,15 +321,15 @@ class LoopTrials:
                 problems.append(f"STATE (expected {outcome.state})")
             if seen["LOCKED"] != outcome.locked_event:
                 problems.append("LOCKED event")
-            if used != outcome.frequency:
+            if used is not None and used != outcome.frequency:
                 problems.append(f"NCO_CURRENT (expected {outcome.frequency:#010x})")
-            elif aligned_sqnr(record_b, useful_b, outcome.frequency, prefix, plan.order) < SQNR_LIMIT_DB:
+            elif used is not None and aligned_sqnr(record_b, useful_b, outcome.frequency, prefix, plan.order) < SQNR_LIMIT_DB:
                 problems.append("B's bins")
             matches.append((outcome, problems))
         whole = [outcome for outcome, problems in matches if not problems]
         self.outcomes.append((kind, measured, [o.name for o in whole]))
         env.log.info(
-            f"{label}: measured S - T {measured}, allowed {[o.name for o in allowed]}, seen {seen}, "
+            f"{label}: measured {event} - T {measured}, allowed {[o.name for o in allowed]}, seen {seen}, "
             f"matches {[o.name for o in whole] or 'none'}"
         )
         if len(whole) == 1:
@@ -377,3 +439,75 @@ async def close(env, tracked, faults):
     if others:
         raise RuntimeError(f"{len(others)} faults besides the outcome check, first: {others[0]}")
     assert not verdicts, f"{len(verdicts)} meetings with no allowed outcome, first: {verdicts[0]}"
+
+
+# Expected to fail on the present loop for the reason given at estimate_meets_apply: it
+# takes the estimate at A - T = 106 to 113, which the specification makes stale
+@cocotb.test(expect_fail=True, **watchdog(1_500_000))
+async def estimate_meets_disable(dut):
+    """As estimate_meets_apply, with a disable that applies at once instead of a start-mark
+    apply: the locked channel's tracking symbol A moves the loop, and the disabling COMMIT is
+    timed so that its acceptance comes that many cycles after A's record's last beat. The
+    outcome (STALE_GENERATION, STALE_EPOCH, LOCK_LOSS, RESULT 2, STATE, events) must be one
+    that the rule allows. The channel is then enabled again, acquires and locks."""
+    env = TopEnv(dut, seed=88)
+    rng = np.random.default_rng(88)
+    await env.start()
+    plan = default_plan(rng, rate=FULL_RATE, prefix=16)
+    plan.lock_count = 1
+    tracked = TrackedChannel(env, 0, plan, rng)
+    await env.configure(0, plan.setup())
+    env.scoreboard.set_mode(0, "order")
+    await env.load_credit(0, 8)
+    trials = LoopTrials(env, tracked)
+    trials.watch = BusWatch(dut)
+    trials.watch.start()
+    await env.write(REG_IRQ_ENABLE, tm.EVENT_COMMIT_ACCEPTED)
+    faults = []
+
+    # Delay from the start of a disabling COMMIT write to the rise of irq, on a quiet channel
+    other = 1
+    await env.configure(other, ChannelSetup(size=0, rate=1024), pace=False)
+    await write_shadow(env, other, ChannelSetup(enable=False))
+    for channel in (0, other):
+        await env.write(channel_base(channel) + CH_EVENT, 0x7F)
+    await ClockCycles(dut.clk, 8)
+    base = cycle_now() + 4
+    await to_edge(dut, base)
+    await env.write(channel_base(other) + CH_COMMIT, 1)
+    env.model.commit(other, ChannelSetup(enable=False).config(), cycle_now())
+    await ClockCycles(dut.clk, 40)
+    irq = next((edge for edge in trials.watch.irq_rises if edge > base), None)
+    await env.write(channel_base(other) + CH_EVENT, 0x7F)
+    if irq is None:
+        faults.append("calibration: irq did not rise after the disable of channel 1")
+        await close(env, tracked, faults)
+        return
+    trials.disable_delay = irq - base
+    env.log.info(f"irq rises {trials.disable_delay} edges after the start of a disabling COMMIT write")
+
+    tracked.set_offset(1.3)
+    if not await trials.acquire("first acquisition"):
+        await close(env, tracked, faults)
+        return
+    await trials.settle("first lock")
+    sign = 1
+    for offset in DISABLE_OFFSETS:
+        faults += await trials.trial("disable while locked", offset, sign * MEDIUM_STEP, disable=True)
+        sign = -sign
+
+        # Enabled again once the old ring has drained, in automatic mode
+        start = cycle_now()
+        while (await env.read(channel_base(0) + CH_STATUS)) & STATUS_DRAINING:
+            if cycle_now() - start > 20000:
+                faults.append(f"after the disable at {offset}: ring still draining")
+                break
+            await ClockCycles(dut.clk, 32)
+        await env.configure(0, trials.setup())
+        await env.write(channel_base(0) + CH_EVENT, 0x7F)
+        if not await trials.acquire(f"acquisition after the disable at {offset}"):
+            break
+        await trials.settle(f"lock after the disable at {offset}")
+
+    env.log.info("disable while locked: " + ", ".join(f"{m}:{'/'.join(n) or 'none'}" for _, m, n in trials.outcomes))
+    await close(env, tracked, faults)
