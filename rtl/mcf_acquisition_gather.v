@@ -4,9 +4,10 @@
 // around its peak k_i = Q p_i + d* from the retention buffer, align them to the
 // largest of them and apply the window taps at spacing Q, which gives the
 // windowed peak and both neighbours as one triple for the fine estimator.
-// Positions are fetched ahead and the reads run one word a cycle. An output
-// slot is reserved before a pilot's reads start, so a stalled estimator never
-// stalls the datapath.
+// Positions are fetched ahead and the reads run one word a cycle. One I and Q
+// tap pair serves the three sides in turn, so a triple takes three cycles,
+// which is faster than the estimator takes triples. An output slot is reserved
+// before a pilot's reads start, so a stalled estimator never stalls the datapath.
 module mcf_acquisition_gather (
     input wire clk,
     input wire rst_n,
@@ -66,13 +67,19 @@ module mcf_acquisition_gather (
   localparam GRID_W = 12;
   localparam WORD_COUNT_W = 4;
 
-  // Bins of one pilot: up to 2(M+2) words at Q = 2, at most 24 bins, of which
+  // Bins of one pilot: up to 2(M+2) words at Q = 2, at most 24 slots, of which
   // the 2QM+3 around the peak are used
-  localparam SLOTS = 24;
   localparam SLOT_W = 5;
   localparam SPAN = 9;
   localparam VECTOR = 2 * SPAN + 1;
   localparam LEVEL_W = 6;
+
+  // Sides of a triple, in the order they pass the taps
+  localparam SIDES = 3;
+  localparam SIDE_W = 2;
+  localparam [SIDE_W-1:0] SIDE_LOWER = 2'd0;
+  localparam [SIDE_W-1:0] SIDE_PEAK = 2'd1;
+  localparam [SIDE_W-1:0] SIDE_UPPER = 2'd2;
 
   // Aligned bins put the largest level at 2^32, and the taps keep 12 of its
   // fraction bits, so outputs carry 2^(level - 20) per LSB
@@ -228,7 +235,10 @@ module mcf_acquisition_gather (
   reg [OUTPUT_COUNT_W-1:0] reserved_reg;
   wire output_pop;
 
-  wire walk_end = walk_valid_reg && (walk_word_reg == walk_end_reg);
+  reg walk_lead_reg;
+
+  wire walk_read = walk_valid_reg && !walk_lead_reg;
+  wire walk_end = walk_read && (walk_word_reg == walk_end_reg);
   wire output_room = reserved_reg < OUTPUT_DEPTH[OUTPUT_COUNT_W-1:0];
   wire walk_load = position_valid && output_room && (!walk_valid_reg || walk_end);
   wire [1:0] entry_offset = position_entry[HALF_W+1:HALF_W];
@@ -237,14 +247,20 @@ module mcf_acquisition_gather (
       (entry_offset[1] ? {order_words[WORD_COUNT_W-2:0], 1'b1} :
        {order_reg, 1'b1});
 
+  // A pilot of two words waits one cycle before its reads, so the last reads
+  // of two pilots are at least SIDES cycles apart and the side sequence keeps up
+  wire entry_lead = (entry_end < SIDES - 1);
+
   assign position_pop = walk_load;
   assign walk_finish  = walk_end && walk_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_valid_reg <= 1'b0;
+      walk_lead_reg  <= 1'b0;
       reserved_reg   <= {OUTPUT_COUNT_W{1'b0}};
     end else begin
+      walk_lead_reg <= walk_load && entry_lead;
       if (walk_load) begin
         walk_valid_reg <= 1'b1;
       end else if (walk_end) begin
@@ -263,7 +279,7 @@ module mcf_acquisition_gather (
       walk_offset_reg <= entry_offset;
       walk_first_reg  <= position_entry[ENTRY_W-1];
       walk_last_reg   <= position_entry[ENTRY_W-2];
-    end else if (walk_valid_reg) begin
+    end else if (walk_read) begin
       walk_word_reg <= walk_word_reg + 1'b1;
     end
   end
@@ -277,7 +293,7 @@ module mcf_acquisition_gather (
   wire [AW-1:0] half_base = {{(AW - 8) {1'b0}}, 8'd128} << size_reg;
   wire walk_odd_word = doubled_reg && walk_word_reg[0];
 
-  assign read_valid   = walk_valid_reg;
+  assign read_valid   = walk_read;
   assign read_buffer  = buffer_reg;
   assign read_address = (walk_odd_word ? {AW{1'b0}} : half_base) + {1'b0, walk_index};
 
@@ -314,7 +330,7 @@ module mcf_acquisition_gather (
     if (!rst_n) begin
       pending_valid_reg <= 1'b0;
     end else begin
-      pending_valid_reg <= walk_valid_reg;
+      pending_valid_reg <= walk_read;
     end
   end
 
@@ -376,30 +392,28 @@ module mcf_acquisition_gather (
   wire [SLOT_W-1:0] window_high = window_low + {word_reach[SLOT_W-2:0], 1'b0};
   wire low_used = (low_slot >= window_low) && (low_slot <= window_high);
   wire high_used = (high_slot >= window_low) && (high_slot <= window_high);
-  wire [SLOT_W-1:0] window_center = window_low + word_reach;
 
-  // Collected bins
-  reg [BIN_W-1:0] slot_reg[0:SLOTS-1];
-  reg [BIN_W-1:0] merged[0:SLOTS-1];
-  integer slot;
+  // Window position of a used slot, v[t] = bin k_i + t - SPAN. The difference
+  // wraps for unused slots, which are never written.
+  wire [SLOT_W-1:0] position_base = SPAN[SLOT_W-1:0] - word_reach - window_low;
+  wire [SLOT_W-1:0] low_position = low_slot + position_base;
+  wire [SLOT_W-1:0] high_position = high_slot + position_base;
 
-  always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (word_valid_reg && low_slot == slot[SLOT_W-1:0]) begin
-        merged[slot] = word_data_reg[BIN_W-1:0];
-      end else if (word_valid_reg && high_slot == slot[SLOT_W-1:0]) begin
-        merged[slot] = word_data_reg[PW-1:BIN_W];
-      end else begin
-        merged[slot] = slot_reg[slot];
-      end
-    end
-  end
-
-  integer store_slot;
+  // Collected window, written bin by bin as the words come in. Positions
+  // outside the window keep older bins, which only meet zero taps.
+  reg [BIN_W-1:0] collect_reg[0:VECTOR-1];
+  integer collect_position;
 
   always @(posedge clk) begin
-    for (store_slot = 0; store_slot < SLOTS; store_slot = store_slot + 1) begin
-      slot_reg[store_slot] <= merged[store_slot];
+    for (
+        collect_position = 0; collect_position < VECTOR; collect_position = collect_position + 1
+    ) begin
+      if (word_valid_reg && low_used && low_position == collect_position[SLOT_W-1:0]) begin
+        collect_reg[collect_position] <= word_data_reg[BIN_W-1:0];
+      end else if (word_valid_reg && high_used &&
+                   high_position == collect_position[SLOT_W-1:0]) begin
+        collect_reg[collect_position] <= word_data_reg[PW-1:BIN_W];
+      end
     end
   end
 
@@ -419,53 +433,87 @@ module mcf_acquisition_gather (
     end
   end
 
-  // Window around the peak, v[t] = bin k_i + t for |t| <= QM + 1
-  reg select_valid_reg;
-  reg select_first_reg;
-  reg select_last_reg;
-  reg [2:0] select_order_reg;
-  reg select_doubled_reg;
-  reg [BW-1:0] select_buffer_reg;
-  reg [LEVEL_W-1:0] select_level_reg;
-  reg [BIN_W-1:0] select_reg[0:VECTOR-1];
-  reg [BIN_W-1:0] selected[0:VECTOR-1];
-  integer position;
-  integer source;
+  // Pilot complete, its last bin is in the collected window next cycle
+  reg complete_valid_reg;
+  reg complete_first_reg;
+  reg complete_last_reg;
+  reg [2:0] complete_order_reg;
+  reg complete_doubled_reg;
+  reg [BW-1:0] complete_buffer_reg;
 
-  always @(*) begin
-    for (position = 0; position < VECTOR; position = position + 1) begin
-      selected[position] = {BIN_W{1'b0}};
-      for (source = 0; source < SLOTS; source = source + 1) begin
-        if ({1'b0, window_center} + position[SLOT_W:0] == source[SLOT_W:0] + SPAN[SLOT_W:0] &&
-            source[SLOT_W-1:0] >= window_low && source[SLOT_W-1:0] <= window_high) begin
-          selected[position] = merged[source];
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_valid_reg <= 1'b0;
+    end else begin
+      complete_valid_reg <= word_valid_reg && word_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_valid_reg && word_end_reg) begin
+      complete_first_reg   <= word_first_reg;
+      complete_last_reg    <= word_last_reg;
+      complete_order_reg   <= word_order_reg;
+      complete_doubled_reg <= word_doubled_reg;
+      complete_buffer_reg  <= word_buffer_reg;
+    end
+  end
+
+  // Window held for the three sides, while the next pilot is collected
+  reg [BIN_W-1:0] hold_reg[0:VECTOR-1];
+  reg hold_first_reg;
+  reg hold_last_reg;
+  reg [2:0] hold_order_reg;
+  reg hold_doubled_reg;
+  reg [BW-1:0] hold_buffer_reg;
+  reg [LEVEL_W-1:0] hold_level_reg;
+  integer hold_position;
+
+  always @(posedge clk) begin
+    if (complete_valid_reg) begin
+      hold_first_reg   <= complete_first_reg;
+      hold_last_reg    <= complete_last_reg;
+      hold_order_reg   <= complete_order_reg;
+      hold_doubled_reg <= complete_doubled_reg;
+      hold_buffer_reg  <= complete_buffer_reg;
+      hold_level_reg   <= running_level_reg;
+      for (hold_position = 0; hold_position < VECTOR; hold_position = hold_position + 1) begin
+        hold_reg[hold_position] <= collect_reg[hold_position];
       end
     end
   end
 
+  // Side sequence, lower, peak and upper neighbour on one I and Q tap pair.
+  // The walk spaces pilots by at least SIDES cycles, so a held window is
+  // replaced only after its last side has been taken.
+  reg side_valid_reg;
+  reg [SIDE_W-1:0] side_reg;
+
+  wire side_final = (side_reg == SIDE_UPPER);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      select_valid_reg <= 1'b0;
-    end else begin
-      select_valid_reg <= word_valid_reg && word_end_reg;
+      side_valid_reg <= 1'b0;
+      side_reg <= SIDE_LOWER;
+    end else if (complete_valid_reg) begin
+      side_valid_reg <= 1'b1;
+      side_reg <= SIDE_LOWER;
+    end else if (side_valid_reg) begin
+      side_valid_reg <= !side_final;
+      side_reg <= side_reg + 1'b1;
     end
   end
 
-  integer select_position;
+  // Tap inputs of the side, tap m on bin s + Qm
+  reg [BIN_W-1:0] tap_bin[0:8];
+  integer tap;
 
-  always @(posedge clk) begin
-    if (word_valid_reg && word_end_reg) begin
-      select_first_reg   <= word_first_reg;
-      select_last_reg    <= word_last_reg;
-      select_order_reg   <= word_order_reg;
-      select_doubled_reg <= word_doubled_reg;
-      select_buffer_reg  <= word_buffer_reg;
-      select_level_reg   <= window_level;
-      for (
-          select_position = 0; select_position < VECTOR; select_position = select_position + 1
-      ) begin
-        select_reg[select_position] <= selected[select_position];
+  always @(*) begin
+    for (tap = 0; tap < 9; tap = tap + 1) begin
+      if (hold_doubled_reg) begin
+        tap_bin[tap] = hold_reg[{3'b000, side_reg}+{tap[SLOT_W-2:0], 1'b0}];
+      end else begin
+        tap_bin[tap] = hold_reg[{3'b000, side_reg}+tap[SLOT_W-1:0]+5'd4];
       end
     end
   end
@@ -483,101 +531,75 @@ module mcf_acquisition_gather (
   endfunction
 
   reg aligned_valid_reg;
+  reg [SIDE_W-1:0] aligned_side_reg;
   reg aligned_first_reg;
   reg aligned_last_reg;
   reg [2:0] aligned_order_reg;
   reg aligned_doubled_reg;
   reg [BW-1:0] aligned_buffer_reg;
   reg [EXP_W-1:0] aligned_exponent_reg;
-  reg [ALIGNED_W-1:0] aligned_i_reg[0:VECTOR-1];
-  reg [ALIGNED_W-1:0] aligned_q_reg[0:VECTOR-1];
+  reg [9*ALIGNED_W-1:0] aligned_i_reg;
+  reg [9*ALIGNED_W-1:0] aligned_q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aligned_valid_reg <= 1'b0;
     end else begin
-      aligned_valid_reg <= select_valid_reg;
+      aligned_valid_reg <= side_valid_reg;
     end
   end
 
-  integer align_position;
+  integer align_tap;
 
   always @(posedge clk) begin
-    aligned_first_reg <= select_first_reg;
-    aligned_last_reg <= select_last_reg;
-    aligned_order_reg <= select_order_reg;
-    aligned_doubled_reg <= select_doubled_reg;
-    aligned_buffer_reg <= select_buffer_reg;
-    aligned_exponent_reg <= {{(EXP_W - LEVEL_W) {1'b0}}, select_level_reg} -
+    aligned_side_reg <= side_reg;
+    aligned_first_reg <= hold_first_reg;
+    aligned_last_reg <= hold_last_reg;
+    aligned_order_reg <= hold_order_reg;
+    aligned_doubled_reg <= hold_doubled_reg;
+    aligned_buffer_reg <= hold_buffer_reg;
+    aligned_exponent_reg <= {{(EXP_W - LEVEL_W) {1'b0}}, hold_level_reg} -
         EXPONENT_OFFSET[EXP_W-1:0];
-    for (align_position = 0; align_position < VECTOR; align_position = align_position + 1) begin
-      aligned_i_reg[align_position] <= align_value(
-          select_reg[align_position][`MCF_BIN_I],
-          select_reg[align_position][`MCF_BIN_TAG],
-          select_level_reg
+    for (align_tap = 0; align_tap < 9; align_tap = align_tap + 1) begin
+      aligned_i_reg[align_tap*ALIGNED_W+:ALIGNED_W] <= align_value(
+          tap_bin[align_tap][`MCF_BIN_I], tap_bin[align_tap][`MCF_BIN_TAG], hold_level_reg
       );
-      aligned_q_reg[align_position] <= align_value(
-          select_reg[align_position][`MCF_BIN_Q],
-          select_reg[align_position][`MCF_BIN_TAG],
-          select_level_reg
+      aligned_q_reg[align_tap*ALIGNED_W+:ALIGNED_W] <= align_value(
+          tap_bin[align_tap][`MCF_BIN_Q], tap_bin[align_tap][`MCF_BIN_TAG], hold_level_reg
       );
     end
   end
 
-  // Tap inputs, tap m of neighbour s on bin s + Qm
-  reg [9*ALIGNED_W-1:0] tap_i[0:2];
-  reg [9*ALIGNED_W-1:0] tap_q[0:2];
-  integer neighbour;
-  integer tap;
+  wire [`MCF_OUT_W-1:0] windowed_i;
+  wire [`MCF_OUT_W-1:0] windowed_q;
 
-  always @(*) begin
-    for (neighbour = 0; neighbour < 3; neighbour = neighbour + 1) begin
-      for (tap = 0; tap < 9; tap = tap + 1) begin
-        if (aligned_doubled_reg) begin
-          tap_i[neighbour][tap*ALIGNED_W+:ALIGNED_W] = aligned_i_reg[neighbour+2*tap];
-          tap_q[neighbour][tap*ALIGNED_W+:ALIGNED_W] = aligned_q_reg[neighbour+2*tap];
-        end else begin
-          tap_i[neighbour][tap*ALIGNED_W+:ALIGNED_W] = aligned_i_reg[neighbour+tap+4];
-          tap_q[neighbour][tap*ALIGNED_W+:ALIGNED_W] = aligned_q_reg[neighbour+tap+4];
-        end
-      end
-    end
-  end
+  mcf_window_taps #(
+      .ALIGNED_W (ALIGNED_W),
+      .FRACTION_W(FRACTION_W)
+  ) u_taps_i (
+      .clk    (clk),
+      .enable (1'b1),
+      .order  (aligned_order_reg),
+      .samples(aligned_i_reg),
+      .result (windowed_i)
+  );
 
-  wire [`MCF_OUT_W-1:0] windowed_i[0:2];
-  wire [`MCF_OUT_W-1:0] windowed_q[0:2];
+  mcf_window_taps #(
+      .ALIGNED_W (ALIGNED_W),
+      .FRACTION_W(FRACTION_W)
+  ) u_taps_q (
+      .clk    (clk),
+      .enable (1'b1),
+      .order  (aligned_order_reg),
+      .samples(aligned_q_reg),
+      .result (windowed_q)
+  );
 
-  genvar side;
-  generate
-    for (side = 0; side < 3; side = side + 1) begin : g_side
-      mcf_window_taps #(
-          .ALIGNED_W (ALIGNED_W),
-          .FRACTION_W(FRACTION_W)
-      ) u_taps_i (
-          .clk    (clk),
-          .enable (1'b1),
-          .order  (aligned_order_reg),
-          .samples(tap_i[side]),
-          .result (windowed_i[side])
-      );
-
-      mcf_window_taps #(
-          .ALIGNED_W (ALIGNED_W),
-          .FRACTION_W(FRACTION_W)
-      ) u_taps_q (
-          .clk    (clk),
-          .enable (1'b1),
-          .order  (aligned_order_reg),
-          .samples(tap_q[side]),
-          .result (windowed_q[side])
-      );
-    end
-  endgenerate
-
-  // Triple information beside the taps
+  // Side and triple information beside the taps
   localparam INFO_W = 2 + 3 + 1 + BW + EXP_W;
 
   reg [TAPS_LATENCY-1:0] taps_valid_reg;
+  reg [SIDE_W-1:0] taps_side_reg[0:TAPS_LATENCY-1];
   reg [INFO_W-1:0] taps_info_reg[0:TAPS_LATENCY-1];
   integer taps_stage;
 
@@ -590,6 +612,7 @@ module mcf_acquisition_gather (
   end
 
   always @(posedge clk) begin
+    taps_side_reg[0] <= aligned_side_reg;
     taps_info_reg[0] <= {
       aligned_first_reg,
       aligned_last_reg,
@@ -599,7 +622,24 @@ module mcf_acquisition_gather (
       aligned_exponent_reg
     };
     for (taps_stage = 1; taps_stage < TAPS_LATENCY; taps_stage = taps_stage + 1) begin
+      taps_side_reg[taps_stage] <= taps_side_reg[taps_stage-1];
       taps_info_reg[taps_stage] <= taps_info_reg[taps_stage-1];
+    end
+  end
+
+  // Lower and peak wait for the upper neighbour
+  wire taps_out_valid = taps_valid_reg[TAPS_LATENCY-1];
+  wire [SIDE_W-1:0] taps_out_side = taps_side_reg[TAPS_LATENCY-1];
+  wire triple_push = taps_out_valid && (taps_out_side == SIDE_UPPER);
+  reg [2*`MCF_OUT_W-1:0] lower_reg;
+  reg [2*`MCF_OUT_W-1:0] peak_reg;
+
+  always @(posedge clk) begin
+    if (taps_out_valid && taps_out_side == SIDE_LOWER) begin
+      lower_reg <= {windowed_q, windowed_i};
+    end
+    if (taps_out_valid && taps_out_side == SIDE_PEAK) begin
+      peak_reg <= {windowed_q, windowed_i};
     end
   end
 
@@ -613,20 +653,12 @@ module mcf_acquisition_gather (
   ) u_output (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(taps_valid_reg[TAPS_LATENCY-1]),
+      .push_valid(triple_push),
       // Never full, by the reservation
       /* verilator lint_off PINCONNECTEMPTY */
       .push_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .push_data({
-        taps_info_reg[TAPS_LATENCY-1],
-        windowed_q[2],
-        windowed_i[2],
-        windowed_q[1],
-        windowed_i[1],
-        windowed_q[0],
-        windowed_i[0]
-      }),
+      .push_data({taps_info_reg[TAPS_LATENCY-1], windowed_q, windowed_i, peak_reg, lower_reg}),
       .pop_valid(acq_valid),
       .pop_ready(acq_ready),
       .pop_data(output_entry),
