@@ -101,7 +101,8 @@ def main():
         writer.writeheader()
         for row in existing:
             writer.writerow(row)
-        next_id = len(existing) + 1
+        # Numbers continue after the highest one, because rows whose line is gone leave the table
+        next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
         for index, key in enumerate(chosen):
             path, number, text = lookup[key]
             name, new = mutate(text, index)
