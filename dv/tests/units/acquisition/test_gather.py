@@ -27,6 +27,7 @@ class GatherBench:
         self.triples = []
         self.dones = []
         self.worst = 0.0
+        self.cycle = 0
 
     async def start(self):
         dut = self.dut
@@ -67,12 +68,15 @@ class GatherBench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            self.cycle += 1
             dut.acq_ready.value = int(self.rng.random() < self.acq_ready)
             await ReadOnly()
             if dut.done_valid.value:
                 self.dones.append(dut.done_buffer.value.to_unsigned())
             if dut.acq_valid.value and dut.acq_ready.value:
-                self.triples.append(self.sample_triple())
+                triple = self.sample_triple()
+                triple["cycle"] = self.cycle
+                self.triples.append(triple)
 
     def sample_triple(self):
         dut = self.dut
@@ -171,6 +175,7 @@ class GatherBench:
 
 
 async def run_rounds(dut, seed, rounds, table_ready=0.7, acq_ready=0.6):
+    """Runs the attempts round by round, checks them and returns the bench."""
     bench = GatherBench(dut, seed, table_ready, acq_ready)
     await bench.start()
     attempts = []
@@ -196,6 +201,7 @@ async def run_rounds(dut, seed, rounds, table_ready=0.7, acq_ready=0.6):
     await ClockCycles(dut.clk, 20)
     bench.check(attempts)
     log.info("%d attempts, largest error %.3g of the largest bin", len(attempts), bench.worst)
+    return bench, attempts
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")  # cycle watchdog
@@ -224,3 +230,23 @@ async def test_stalls(dut):
     """A slow table port and an estimator that mostly stalls."""
     rounds = [[(0, 1, 1, 17), (0, 1, 2, 17), (1, 4, 2, 9), (0, 0, 2, 17)]]
     await run_rounds(dut, 23, rounds, table_ready=0.2, acq_ready=0.1)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")  # cycle watchdog
+async def test_short_pilots_full_rate(dut):
+    """Pilots of two to four words back to back keep up with the estimator's triple every four cycles."""
+    rounds = [
+        [(0, 0, 1, 32), (0, 1, 1, 32), (1, 0, 2, 32), (0, 0, 1, 17)],
+        [(0, 0, 2, 32), (1, 1, 1, 32), (0, 0, 1, 2), (0, 1, 1, 9)],
+    ]
+    bench, attempts = await run_rounds(dut, 24, rounds, table_ready=1.0, acq_ready=1.0)
+    triples = list(bench.triples)
+    slowest = 0.0
+    for attempt in attempts:
+        count = len(attempt["positions"])
+        request, triples = triples[:count], triples[count:]
+        span = request[-1]["cycle"] - request[0]["cycle"]
+        assert span <= 4 * (count - 1), (
+            f"order {attempt['order']} at Q = {attempt['q']}: {count} triples over {span} cycles")
+        slowest = max(slowest, span / (count - 1))
+    log.info("at most %.2f cycles per triple", slowest)
