@@ -599,9 +599,17 @@ module mcf_acquisition_gather (
   localparam INFO_W = 2 + 3 + 1 + BW + EXP_W;
 
   reg [TAPS_LATENCY-1:0] taps_valid_reg;
-  reg [SIDE_W-1:0] taps_side_reg[0:TAPS_LATENCY-1];
-  reg [INFO_W-1:0] taps_info_reg[0:TAPS_LATENCY-1];
-  integer taps_stage;
+  reg [TAPS_LATENCY*SIDE_W-1:0] taps_side_reg;
+  reg [TAPS_LATENCY*INFO_W-1:0] taps_info_reg;
+
+  wire [INFO_W-1:0] aligned_info = {
+    aligned_first_reg,
+    aligned_last_reg,
+    aligned_order_reg,
+    aligned_doubled_reg,
+    aligned_buffer_reg,
+    aligned_exponent_reg
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -612,24 +620,14 @@ module mcf_acquisition_gather (
   end
 
   always @(posedge clk) begin
-    taps_side_reg[0] <= aligned_side_reg;
-    taps_info_reg[0] <= {
-      aligned_first_reg,
-      aligned_last_reg,
-      aligned_order_reg,
-      aligned_doubled_reg,
-      aligned_buffer_reg,
-      aligned_exponent_reg
-    };
-    for (taps_stage = 1; taps_stage < TAPS_LATENCY; taps_stage = taps_stage + 1) begin
-      taps_side_reg[taps_stage] <= taps_side_reg[taps_stage-1];
-      taps_info_reg[taps_stage] <= taps_info_reg[taps_stage-1];
-    end
+    taps_side_reg <= {taps_side_reg[(TAPS_LATENCY-1)*SIDE_W-1:0], aligned_side_reg};
+    taps_info_reg <= {taps_info_reg[(TAPS_LATENCY-1)*INFO_W-1:0], aligned_info};
   end
 
   // Lower and peak wait for the upper neighbour
   wire taps_out_valid = taps_valid_reg[TAPS_LATENCY-1];
-  wire [SIDE_W-1:0] taps_out_side = taps_side_reg[TAPS_LATENCY-1];
+  wire [SIDE_W-1:0] taps_out_side = taps_side_reg[TAPS_LATENCY*SIDE_W-1-:SIDE_W];
+  wire [INFO_W-1:0] taps_out_info = taps_info_reg[TAPS_LATENCY*INFO_W-1-:INFO_W];
   wire triple_push = taps_out_valid && (taps_out_side == SIDE_UPPER);
   reg [2*`MCF_OUT_W-1:0] lower_reg;
   reg [2*`MCF_OUT_W-1:0] peak_reg;
@@ -658,7 +656,7 @@ module mcf_acquisition_gather (
       /* verilator lint_off PINCONNECTEMPTY */
       .push_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .push_data({taps_info_reg[TAPS_LATENCY-1], windowed_q, windowed_i, peak_reg, lower_reg}),
+      .push_data({taps_out_info, windowed_q, windowed_i, peak_reg, lower_reg}),
       .pop_valid(acq_valid),
       .pop_ready(acq_ready),
       .pop_data(output_entry),
