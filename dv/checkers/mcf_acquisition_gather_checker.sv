@@ -118,14 +118,24 @@ module mcf_acquisition_gather_checker (
   assert property (@(posedge clk) disable iff (off)
       complete_valid_reg |-> !side_valid_reg || side_reg == SIDE_UPPER);
 
+  // Side sequence and taps output one and two cycles back
+  logic side_valid_last;
+  logic [1:0] side_last;
+  logic peak_out_last;
+  logic lower_out_last;
+  logic lower_out_before;
+
+  always_ff @(posedge clk) begin
+    side_valid_last  <= side_valid_reg;
+    side_last        <= side_reg;
+    peak_out_last    <= taps_out_valid && taps_out_side == SIDE_PEAK;
+    lower_out_last   <= taps_out_valid && taps_out_side == SIDE_LOWER;
+    lower_out_before <= lower_out_last;
+  end
+
   assert_sides_in_turn :
   assert property (@(posedge clk) disable iff (off)
-      side_valid_reg && side_reg != SIDE_LOWER |->
-      $past(
-      side_valid_reg
-  ) && side_reg == $past(
-      side_reg
-  ) + 2'd1);
+      side_valid_reg && side_reg != SIDE_LOWER |-> side_valid_last && side_reg == side_last + 2'd1);
 
   // A pilot's last read is at least three cycles after the previous one's
   assert_walk_spacing :
@@ -134,12 +144,7 @@ module mcf_acquisition_gather_checker (
   // A triple leaves the taps as lower, peak and upper in consecutive cycles
   assert_triple_sides :
   assert property (@(posedge clk) disable iff (off)
-      triple_push |-> taps_out_side == SIDE_UPPER &&
-      $past(
-      taps_out_valid && taps_out_side == SIDE_PEAK
-  ) && $past(
-      taps_out_valid && taps_out_side == SIDE_LOWER, 2
-  ));
+      triple_push |-> taps_out_side == SIDE_UPPER && peak_out_last && lower_out_before);
 
   // Triple handshake, payload held while stalled
   assert_triple_held :
