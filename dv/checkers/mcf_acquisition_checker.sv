@@ -46,6 +46,18 @@ module mcf_acquisition_checker #(
     input logic [`MCF_RETENTION_ID_W-1:0] search_busy_buffer
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_SEARCHING = 3'd2;
   localparam logic [2:0] STATE_ODD_WAIT = 3'd4;
@@ -56,50 +68,50 @@ module mcf_acquisition_checker #(
 
   // Passes complete only where the controller waits for them
   assert_even_pass_new :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       analysis_done_valid && analysis_done_pass == `MCF_PASS_EVEN |->
       int'(analysis_done_buffer) < NUM_RETENTION && state_reg[analysis_done_buffer] == STATE_IDLE);
 
   assert_odd_pass_awaited :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       analysis_done_valid && analysis_done_pass == `MCF_PASS_ODD |->
       state_reg[analysis_done_buffer] == STATE_ODD_WAIT);
 
   // Searches end on the buffer searched, split at Q = 1 and ambiguous at Q = 2 only
   assert_search_done_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       search_done_valid |-> state_reg[search_done_buffer] == STATE_SEARCHING);
 
   assert_search_split_q1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       search_done_valid && search_done_outcome == `MCF_SEARCH_SPLIT |->
       !doubled_reg[search_done_buffer]);
 
   assert_search_ambiguous_q2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       search_done_valid && search_done_outcome == `MCF_SEARCH_AMBIGUOUS |->
       doubled_reg[search_done_buffer]);
 
   // Every read is covered by estimator_busy, and search and gather keep apart
   assert_search_read_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       search_read_valid |-> estimator_busy[search_read_buffer]);
 
   assert_estimate_read_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       estimate_read_valid |-> estimator_busy[estimate_read_buffer]);
 
   assert_reads_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       !(search_read_valid && estimate_read_valid && search_read_buffer == estimate_read_buffer));
 
   assert_gather_after_search :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       estimate_read_valid |-> !(search_busy && search_busy_buffer == estimate_read_buffer));
 
   // A buffer is handed back only when nothing reads it and its attempt stands
   assert_release_unread :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       buffer_release_valid |->
       !(search_read_valid && search_read_buffer == buffer_release_buffer) &&
       !(estimate_read_valid && estimate_read_buffer == buffer_release_buffer) &&
@@ -107,7 +119,7 @@ module mcf_acquisition_checker #(
       !retention_aborted[buffer_release_buffer] && !aborted_reg[buffer_release_buffer]);
 
   assert_odd_request_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       odd_request_valid |->
       !retention_aborted[odd_request_buffer] && !aborted_reg[odd_request_buffer] &&
       !doubled_reg[odd_request_buffer] &&
@@ -115,23 +127,23 @@ module mcf_acquisition_checker #(
 
   // No write-back for an aborted attempt, also when the abort comes in that cycle
   assert_no_aborted_write_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       acquired_valid |->
       !retention_aborted[finish_buffer_reg] && !aborted_reg[finish_buffer_reg] &&
       state_reg[finish_buffer_reg] == STATE_ESTIMATING);
 
   // A write-back writes RESULT 1 and then RESULT 0 with the success count
   assert_write_back_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       acquired_valid |-> result_write_valid && result_write_index == 3'd1 ##1
       acq_success_valid && result_write_valid && result_write_index == 3'd0);
 
   assert_success_after_write_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       acq_success_valid |-> $past(acquired_valid));
 
   assert_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       $onehot0({acquired_valid, acq_no_pilot_valid, acq_split_valid}));
 
   // One estimate per attempt, for a buffer that waits for it
@@ -153,7 +165,7 @@ module mcf_acquisition_checker #(
   end
 
   assert_estimate_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       estimate_arrives |-> int'(estimate_buffer) < NUM_RETENTION &&
       state_reg[estimate_buffer] == STATE_ESTIMATING && !estimate_seen[estimate_buffer]);
 

@@ -36,6 +36,18 @@ module mcf_coarse_search_checker #(
     input logic       bin_valid_reg
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   // The accepted request
   logic                           open_reg;
   logic [`MCF_RETENTION_ID_W-1:0] buffer_reg;
@@ -88,70 +100,70 @@ module mcf_coarse_search_checker #(
 
   // Requests
   start_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_ready == !busy);
+  assert property (@(posedge clk) disable iff (off) start_ready == !busy);
 
   start_after_result :
-  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> !open_reg || done_valid);
+  assert property (@(posedge clk) disable iff (off) start_accept |-> !open_reg || done_valid);
 
   start_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       start_accept |-> int'(start_buffer) < NUM_RETENTION && start_pilots <= 6'd32);
 
   // One result per accepted search, for its own buffer
   result_once :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> open_reg);
+  assert property (@(posedge clk) disable iff (off) done_valid |-> open_reg);
 
   result_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_buffer == buffer_reg);
+  assert property (@(posedge clk) disable iff (off) done_valid |-> done_buffer == buffer_reg);
 
   busy_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       busy |-> open_reg && busy_buffer == buffer_reg);
 
   // Pilot table reads
   table_only_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       table_read_valid |-> busy && table_read_channel == channel_reg);
 
   table_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       table_read_valid |-> 6'(table_read_index) == requests_reg && requests_reg < pilots_reg);
 
   table_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       table_hold_reg |-> table_read_valid && $stable(table_read_index));
 
   // Buffer reads stay in the spectrum of the searched buffer
   read_only_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       read_valid |-> busy && read_buffer == buffer_reg);
 
   read_in_spectrum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       read_valid |-> 12'(read_address) < words_reg &&
       (doubled_reg || 12'(read_address) >= words_reg >> 1));
 
   // Results
   result_shift_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       done_valid |-> done_shift >= -$signed(span_reg) && done_shift <= $signed(span_reg));
 
   result_outcome_matches_grid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       done_valid |-> doubled_reg ? done_outcome != `MCF_SEARCH_SPLIT :
       done_outcome != `MCF_SEARCH_AMBIGUOUS);
 
   result_without_pilots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       done_valid && pilots_reg == '0 |-> done_outcome == `MCF_SEARCH_NO_PILOT &&
       done_shift == -$signed(span_reg));
 
   // Lanes
   lanes_end_together :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_last[0] == lane_last[1]);
+  assert property (@(posedge clk) disable iff (off) lane_last[0] == lane_last[1]);
 
   readout_after_accumulation :
-  assert property (@(posedge clk) disable iff (!rst_n) readout_valid |-> !bin_valid_reg && !read_valid);
+  assert property (@(posedge clk) disable iff (off) readout_valid |-> !bin_valid_reg && !read_valid);
 
 endmodule
 

@@ -18,6 +18,18 @@ module mcf_commit_check_checker #(
     input logic [NUM_CHANNELS-1:0] checking
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_OFFER = 3'd4;
   localparam logic [2:0] STATE_HANDOVER = 3'd5;
@@ -35,26 +47,26 @@ module mcf_commit_check_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) check_cycles <= 8'd64);
-  assert property (@(posedge clk) disable iff (!rst_n) scan_reads <= 7'd48);
+  assert property (@(posedge clk) disable iff (off) check_cycles <= 8'd64);
+  assert property (@(posedge clk) disable iff (off) scan_reads <= 7'd48);
 
   // Queue holds at most one entry per channel
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
+  assert property (@(posedge clk) disable iff (off) queue_push |-> queue_ready);
 
   // Commit only from the offer state and only when the ingress is ready
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       commit_valid |-> commit_ready && state_reg == STATE_OFFER);
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> state_reg == STATE_HANDOVER);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off) commit_valid |=> state_reg == STATE_HANDOVER);
+  assert property (@(posedge clk) disable iff (off)
       state_reg == STATE_HANDOVER |=> verdict_valid && verdict_accepted);
 
   // Every verdict closes a check of a channel that was checking
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> checking[verdict_channel]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off) verdict_valid |-> checking[verdict_channel]);
+  assert property (@(posedge clk) disable iff (off)
       verdict_valid && !verdict_accepted |-> verdict_reason != 3'd0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       verdict_valid && verdict_accepted |-> verdict_reason == 3'd0);
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |=> !checking[$past(
+  assert property (@(posedge clk) disable iff (off) verdict_valid |=> !checking[$past(
       verdict_channel
   )]);
 

@@ -35,6 +35,18 @@ module mcf_derotator_checker #(
     input wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] channel_frequency
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam FW = `MCF_FREQUENCY_W;
   localparam STAMP_LOW = 93;
   localparam MIN_JOB_WORDS = 128;
@@ -77,50 +89,50 @@ module mcf_derotator_checker #(
 
   // Feed framing, where first and last count only with valid
   assert_first_outside_job :
-  assert property (@(posedge clk) disable iff (!rst_n) feed_valid && feed_first |-> !in_job_reg);
+  assert property (@(posedge clk) disable iff (off) feed_valid && feed_first |-> !in_job_reg);
 
   assert_word_inside_job :
-  assert property (@(posedge clk) disable iff (!rst_n) feed_valid && !feed_first |-> in_job_reg);
+  assert property (@(posedge clk) disable iff (off) feed_valid && !feed_first |-> in_job_reg);
 
   assert_first_index :
-  assert property (@(posedge clk) disable iff (!rst_n) feed_valid && feed_first |-> feed_index == 0);
+  assert property (@(posedge clk) disable iff (off) feed_valid && feed_first |-> feed_index == 0);
 
   assert_job_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid && feed_last && !feed_first |-> words_reg + 1'b1 == job_words);
 
   assert_job_not_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid && feed_first |-> !feed_last && first_words >= MIN_JOB_WORDS);
 
   assert_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid && !feed_first && in_job_reg |-> feed_job == feed_job_reg);
 
   assert_job_channel :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid && feed_first |-> int'(feed_job[`MCF_JOB_CHANNEL]) < NUM_CHANNELS);
 
   assert_job_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid && feed_first &&
       (feed_job[`MCF_JOB_KIND] == `MCF_KIND_ANALYSIS || feed_job[`MCF_JOB_COPY]) |->
       int'(feed_job[`MCF_JOB_BUFFER]) < NUM_RETENTION);
 
   assert_write_channels :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       (frequency_write_valid |-> int'(frequency_write_channel) < NUM_CHANNELS) and
       (estimate_write_valid |-> int'(estimate_write_channel) < NUM_CHANNELS) and
       (epoch_raise_valid |-> int'(epoch_raise_channel) < NUM_CHANNELS));
 
   // Fixed latency
   assert_latency_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> rotated_valid == $past(
+  assert property (@(posedge clk) disable iff (off) settled |-> rotated_valid == $past(
       feed_valid, LATENCY
   ));
 
   assert_latency_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       settled && rotated_valid |->
       rotated_first == $past(
       feed_first, LATENCY
@@ -131,14 +143,14 @@ module mcf_derotator_checker #(
   ));
 
   assert_latency_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       settled && rotated_valid |-> rotated_job[STAMP_LOW-1:0] == $past(
       feed_job[STAMP_LOW-1:0], LATENCY
   ));
 
   // Even analysis pass is exact
   assert_even_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       settled && rotated_valid && rotated_job[`MCF_JOB_KIND] == `MCF_KIND_ANALYSIS &&
       rotated_job[`MCF_JOB_PASS] == `MCF_PASS_EVEN |-> rotated_data == $past(
       feed_data, LATENCY
@@ -148,7 +160,7 @@ module mcf_derotator_checker #(
   wire [FW-1:0] rotated_channel_frequency = channel_frequency[rotated_job[`MCF_JOB_CHANNEL]*FW+:FW];
 
   assert_record_stamp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       rotated_valid && rotated_first && rotated_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD |->
       rotated_job[`MCF_JOB_FREQUENCY] == rotated_channel_frequency);
 
@@ -168,22 +180,22 @@ module mcf_derotator_checker #(
       end
 
       assert_frequency_at_boundary :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (off)
           settled && channel_frequency[channel*FW+:FW] != frequency_reg |-> record_start_reg[1]);
     end
   endgenerate
 
   // Output flags
   assert_rotated_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       (rotated_first || rotated_last) |-> rotated_valid);
 
   cover_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (off)
       rotated_valid && rotated_last ##1 rotated_valid && rotated_first);
 
   cover_odd_pass :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (off)
       rotated_valid && rotated_job[`MCF_JOB_KIND] == `MCF_KIND_ANALYSIS &&
       rotated_job[`MCF_JOB_PASS] == `MCF_PASS_ODD);
 

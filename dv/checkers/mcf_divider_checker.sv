@@ -23,6 +23,18 @@ module mcf_divider_checker #(
     input logic [               TAG_W-1:0] m_tag
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam int QUOTIENT_W = INTEGER_W + FRACTION_W;
   localparam int LATENCY = QUOTIENT_W + 2;
   localparam int WIDE_W = NUMERATOR_W + DENOMINATOR_W + QUOTIENT_W + 2;
@@ -71,32 +83,32 @@ module mcf_divider_checker #(
 
   // Exactly one result per request, LATENCY cycles later
   result_for_every_request :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_valid[LATENCY-1] |-> m_valid);
+  assert property (@(posedge clk) disable iff (off) pending_valid[LATENCY-1] |-> m_valid);
 
   no_result_without_request :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> pending_valid[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (off) m_valid |-> pending_valid[LATENCY-1]);
 
   tag_carried :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_tag == pending_tag[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (off) m_valid |-> m_tag == pending_tag[LATENCY-1]);
 
   // Zero denominator and saturation
   zero_denominator_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_valid |-> m_zero_denominator == expect_zero);
 
   zero_denominator_saturates :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_valid && m_zero_denominator |-> m_saturated && (&m_quotient));
 
   saturation_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_saturated == expect_saturated);
+  assert property (@(posedge clk) disable iff (off) m_valid |-> m_saturated == expect_saturated);
 
   saturated_quotient_all_ones :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_saturated |-> (&m_quotient));
+  assert property (@(posedge clk) disable iff (off) m_valid && m_saturated |-> (&m_quotient));
 
   // Floor of the exact quotient
   quotient_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_valid && !m_saturated |-> low_product <= scaled && scaled < high_product);
 
 endmodule

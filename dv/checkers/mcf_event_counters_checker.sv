@@ -9,6 +9,18 @@ module mcf_event_counters_checker (
     input logic [`MCF_COUNTERS*16-1:0] counters
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   // The properties slice the port directly. A local wire holding the slice is
   // sampled after the clock edge's updates in Verilator 5.052, which breaks $past.
   genvar id;
@@ -16,7 +28,7 @@ module mcf_event_counters_checker (
     for (id = 0; id < `MCF_COUNTERS; id = id + 1) begin : g_id
 
       // Never decreases except by a clear, and moves by at most one
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (off) $past(
           rst_n
       ) && !$past(
           clear
@@ -27,7 +39,7 @@ module mcf_event_counters_checker (
       )) <= 16'd1);
 
       // Counts every event until saturated
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (off) $past(
           rst_n
       ) && !$past(
           clear
@@ -40,7 +52,7 @@ module mcf_event_counters_checker (
       ) + 16'd1);
 
       // A clear empties the counter in the next cycle
-      assert property (@(posedge clk) disable iff (!rst_n) clear |=> counters[id*16+:16] == 16'd0);
+      assert property (@(posedge clk) disable iff (off) clear |=> counters[id*16+:16] == 16'd0);
     end
   endgenerate
 

@@ -25,6 +25,18 @@ module mcf_fft_pipeline_checker (
     input logic [4:0] job_count
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   function automatic logic [9:0] reverse_bits(input logic [9:0] value, input logic [1:0] size);
     logic [9:0] reversed;
     for (int i = 0; i < 10; i++) reversed[i] = value[9-i];
@@ -51,29 +63,29 @@ module mcf_fft_pipeline_checker (
   end
 
   input_first_opens_job :
-  assert property (@(posedge clk) disable iff (!rst_n) rotated_valid |-> rotated_first == !input_open);
+  assert property (@(posedge clk) disable iff (off) rotated_valid |-> rotated_first == !input_open);
 
   input_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       rotated_valid && !rotated_last |=> rotated_valid);
 
   input_feeder_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       rotated_valid |-> rotated_index == expected_index);
 
   input_last_at_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       rotated_valid |-> rotated_last == (input_count == input_words - 1'b1));
 
   // Jobs in flight
   job_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_push_ready);
+  assert property (@(posedge clk) disable iff (off) job_push |-> job_push_ready);
 
   job_known_for_output :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> job_pop_valid);
+  assert property (@(posedge clk) disable iff (off) result_valid |-> job_pop_valid);
 
   job_pop_only_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> result_valid && result_last);
+  assert property (@(posedge clk) disable iff (off) job_pop |-> result_valid && result_last);
 
   // Output records
   logic output_open;
@@ -92,32 +104,32 @@ module mcf_fft_pipeline_checker (
   end
 
   output_first_opens_record :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_first == !output_open);
+  assert property (@(posedge clk) disable iff (off) result_valid |-> result_first == !output_open);
 
   output_last_at_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       result_valid |-> result_last == (output_count == output_last_count));
 
   output_bit_reversed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       result_valid |-> result_index == reverse_bits(
       output_count, output_size
   ));
 
   output_no_flag_without_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       !result_valid |-> !result_first && !result_last);
 
   // A bin can reach log2(N) + 1 bits above the input scale, and no more.
   output_tags_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       result_valid |-> result_data[39:36] <= 4'd9 + {2'b00, output_size} &&
           result_data[79:76] <= 4'd9 + {2'b00, output_size});
 
   // Jobs leave in input order, so the head of the FIFO is always the oldest
   // job that has not finished.
   output_within_jobs_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> job_count != 5'd0);
+  assert property (@(posedge clk) disable iff (off) result_valid |-> job_count != 5'd0);
 
 endmodule
 

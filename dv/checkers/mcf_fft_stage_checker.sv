@@ -15,19 +15,31 @@ module mcf_fft_stage_checker #(
     input logic [9:0] line_position
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam logic [9:0] DELAY = 10'd512 >> STAGE;
   wire [9:0] last_position = 10'h3ff >> (2'd3 - in_size);
 
   // A skipping job never meets data still leaving the line.
   no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !line_valid);
+  assert property (@(posedge clk) disable iff (off) bypass |-> !line_valid);
 
   pair_of_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       combine |-> line_valid && line_size == in_size && line_position == in_position - DELAY);
 
   job_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       in_valid && in_position != last_position |=> in_valid && in_position == $past(
       in_position
   ) + 1'b1);

@@ -43,6 +43,18 @@ module mcf_ingress_checker #(
     input wire [`MCF_INGRESS_EVENTS*`MCF_CHANNEL_W-1:0] event_channel
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam GRANULES = INPUT_WORDS / `MCF_GRANULE_WORDS;
   localparam [`MCF_CHANNEL_W:0] CHANNEL_LIMIT = NUM_CHANNELS;
   localparam [`MCF_GRANULE_COUNT_W-1:0] GRANULE_LIMIT = GRANULES[`MCF_GRANULE_COUNT_W-1:0];
@@ -57,56 +69,56 @@ module mcf_ingress_checker #(
   wire [`MCF_PERIOD_W-1:0] descriptor_beats = {6'd0, descriptor_quarter, 1'b0} + {9'd0, descriptor_prefix[9:1]};
 
   // Stream handshake
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
-  assert property (@(posedge clk) rst_n |-> s_axis_tready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_n |-> s_axis_tready);
 
   // Commit handshake and reservation
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |=> !commit_ready);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off) commit_valid |-> commit_ready);
+  assert property (@(posedge clk) disable iff (off) commit_valid |=> !commit_ready);
+  assert property (@(posedge clk) disable iff (off)
       commit_valid_reg && commit_new_ring_reg |=> !commit_ready);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       commit_valid && commit_new_ring |-> commit_granules != 0 && {1'b0, commit_granules} <= free_granules);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       commit_valid_reg && commit_new_ring_reg |=> free_granules == $past(
       free_granules
   ) - $past(
       commit_granules_reg
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) free_granules <= GRANULE_LIMIT);
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> {1'b0, commit_channel} < CHANNEL_LIMIT);
+  assert property (@(posedge clk) disable iff (off) free_granules <= GRANULE_LIMIT);
+  assert property (@(posedge clk) disable iff (off) commit_valid |-> {1'b0, commit_channel} < CHANNEL_LIMIT);
 
   // One apply at a time
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(channel_apply));
-  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> {1'b0, apply_channel} < CHANNEL_LIMIT);
+  assert property (@(posedge clk) disable iff (off) $onehot0(channel_apply));
+  assert property (@(posedge clk) disable iff (off) apply_valid |-> {1'b0, apply_channel} < CHANNEL_LIMIT);
 
   // Memory and chain writes stay in range
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       memory_write_valid |-> {1'b0, memory_write_address} < WORD_LIMIT);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       chain_write_valid |-> {1'b0, chain_write_granule} < GRANULE_LIMIT && {1'b0, chain_write_next} < GRANULE_LIMIT);
 
   // Descriptors
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> {1'b0, symbol_descriptor[`MCF_DESC_CHANNEL]} < CHANNEL_LIMIT);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> symbol_descriptor[`MCF_DESC_TYPE] != `MCF_TYPE_RESERVED);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> {1'b0, descriptor_first} < WORD_LIMIT && {1'b0, descriptor_middle} < WORD_LIMIT);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> descriptor_first[6:0] == 7'd0 && descriptor_middle[6:0] == descriptor_quarter[6:0]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> descriptor_prefix[0] == 1'b0 && {1'b0, descriptor_prefix} <= descriptor_quarter);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> descriptor_period >= descriptor_beats - 1);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       event_valid[`MCF_COUNT_SYMBOL_ACCEPTED] == symbol_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> event_channel[`MCF_COUNT_SYMBOL_ACCEPTED*`MCF_CHANNEL_W+:`MCF_CHANNEL_W] ==
       symbol_descriptor[`MCF_DESC_CHANNEL]);
 
   // Releases
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       release_valid |-> {1'b0, release_channel} < CHANNEL_LIMIT && release_granules != 0);
 
 endmodule

@@ -16,22 +16,34 @@ module mcf_job_queue_checker #(
     input logic [             3:0] refill_channel
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !queue_full[push_channel])
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
+  assert property (@(posedge clk) disable iff (off) push_valid |-> !queue_full[push_channel])
   else $error("push into a full queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid[pop_channel])
+  assert property (@(posedge clk) disable iff (off) pop_valid |-> head_valid[pop_channel])
   else $error("pop of an empty head");
 
   // A popped head with entries behind it returns in the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) refill_valid |=> head_valid[$past(
+  assert property (@(posedge clk) disable iff (off) refill_valid |=> head_valid[$past(
       refill_channel
   )])
   else $error("head refill lost");
 
-  assert property (@(posedge clk) disable iff (!rst_n) refill_valid |-> !head_valid[refill_channel])
+  assert property (@(posedge clk) disable iff (off) refill_valid |-> !head_valid[refill_channel])
   else $error("refill over a valid head");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       ((head_valid | queue_full) & ~queue_occupied) == '0)
   else $error("head or full flag on an empty queue");
 

@@ -17,6 +17,18 @@ module mcf_magnitude_checker #(
     input logic [TAG_W-1:0] out_tag
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam int WIDE_W = 2 * WIDTH + 36;
 
   // Requests in flight
@@ -58,17 +70,17 @@ module mcf_magnitude_checker #(
   end
 
   result_for_every_input :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_valid[LATENCY-1] |-> out_valid);
+  assert property (@(posedge clk) disable iff (off) pending_valid[LATENCY-1] |-> out_valid);
 
   no_result_without_input :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> pending_valid[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (off) out_valid |-> pending_valid[LATENCY-1]);
 
   tag_carried :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       out_valid |-> out_tag == pending_tag[LATENCY-1]);
 
   error_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> inside_bound);
+  assert property (@(posedge clk) disable iff (off) out_valid |-> inside_bound);
 
 endmodule
 

@@ -23,34 +23,46 @@ module mcf_pilot_tables_checker (
     input logic tracking_read_valid
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   // A copy reads its 48 entries in order, one per free cycle of the port
-  assert property (@(posedge clk) disable iff (!rst_n) copy_active_reg |-> copy_index_reg <= 6'd47);
-  assert property (@(posedge clk) disable iff (!rst_n) copy_read |-> copy_active_reg && !scan_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off) copy_active_reg |-> copy_index_reg <= 6'd47);
+  assert property (@(posedge clk) disable iff (off) copy_read |-> copy_active_reg && !scan_valid);
+  assert property (@(posedge clk) disable iff (off)
       copy_active_reg && !scan_valid |=> copy_index_reg == $past(copy_index_reg) + 6'd1 || !copy_active_reg);
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_ready);
+  assert property (@(posedge clk) disable iff (off) queue_push |-> queue_ready);
 
   // Host writes never meet a check scan, a copy, an apply or the clearing
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       host_write_valid && host_write_ready |-> tables_ready && !scan_busy && !copy_active_reg
       && !apply_valid);
 
   // A one-lane write is written only with the entry it merges into
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       host_write_valid && host_write_ready && partial_write |-> merge_ready_reg);
-  assert property (@(posedge clk) disable iff (!rst_n) merge_read |=> merge_read_reg && !merge_read);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off) merge_read |=> merge_read_reg && !merge_read);
+  assert property (@(posedge clk) disable iff (off)
       merge_read |-> !scan_valid && !copy_read);
 
   // The shadow read port serves one request at a time, the check first
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       host_read_valid && host_read_ready |-> !scan_valid && !copy_read && !merge_read);
-  assert property (@(posedge clk) disable iff (!rst_n) scan_valid |-> tables_ready);
+  assert property (@(posedge clk) disable iff (off) scan_valid |-> tables_ready);
 
   // The tracking port is never blocked
-  assert property (@(posedge clk) disable iff (!rst_n) tracking_read_valid |-> !table_read_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) !tracking_read_valid |-> table_read_ready);
+  assert property (@(posedge clk) disable iff (off) tracking_read_valid |-> !table_read_ready);
+  assert property (@(posedge clk) disable iff (off) !tracking_read_valid |-> table_read_ready);
 
 endmodule
 

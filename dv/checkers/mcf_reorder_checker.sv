@@ -32,6 +32,18 @@ module mcf_reorder_checker (
     input logic [                    1:0] buffer_count
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam int StoreWords = 1 << `MCF_REORDER_ADDR_W;
   localparam int RecordSlots = 32;
 
@@ -62,7 +74,7 @@ module mcf_reorder_checker (
       read_total <= 0;
       in_record <= 1'b0;
       next_index <= '0;
-    end else begin
+    end else if (reset_seen) begin
       if (store_write_enable) begin
         occupied[store_write_address] <= 1'b1;
       end
@@ -94,35 +106,35 @@ module mcf_reorder_checker (
 
   // Store words
   write_lands_on_free_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       store_write_enable |-> !occupied[store_write_address]);
   read_takes_written_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       store_read_enable |-> occupied[store_read_address]);
   release_matches_words_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       released_total == read_total + longint'(buffer_count));
   release_is_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) reorder_release_valid == $past(
+  assert property (@(posedge clk) disable iff (off) reorder_release_valid == $past(
       store_read_enable
   ));
 
   // Side FIFOs and prefetch buffer
   side_entries_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       side_entries >= 0 && side_entries <= RecordSlots);
   peak_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) peak_push |-> peak_push_ready);
+  assert property (@(posedge clk) disable iff (off) peak_push |-> peak_push_ready);
   buffer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_reg |-> buffer_push_ready);
+  assert property (@(posedge clk) disable iff (off) inflight_reg |-> buffer_push_ready);
   side_entry_on_record_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       side_write_enable |-> result_valid && result_last
       && (result_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD));
 
   // Frame handshake
   frame_held_until_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       frame_valid && !frame_ready |=> frame_valid && $stable(
       frame_data
   ) && $stable(
@@ -139,19 +151,19 @@ module mcf_reorder_checker (
       frame_peak_msb
   ));
   frame_no_bubble_in_record :
-  assert property (@(posedge clk) disable iff (!rst_n) in_record |-> frame_valid);
+  assert property (@(posedge clk) disable iff (off) in_record |-> frame_valid);
   frame_index_in_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       frame_valid |-> frame_index == next_index && frame_first == (frame_index == '0)
       && frame_last == (frame_index == final_index(
       frame_job[`MCF_JOB_SIZE]
   )));
   frame_fields_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       frame_valid && !frame_first |-> frame_job == record_job && frame_wrap == record_wrap
       && frame_peak_msb == record_peak);
   frame_idle_after_reset :
-  assert property (@(posedge clk) !rst_n |-> !frame_valid && !reorder_release_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !frame_valid && !reorder_release_valid);
 
 endmodule
 

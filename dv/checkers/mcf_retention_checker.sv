@@ -37,6 +37,18 @@ module mcf_retention_checker #(
     input wire [NUM_RETENTION*`MCF_CHANNEL_W-1:0] retention_owner
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam CW = `MCF_CHANNEL_W;
 
   wire copy_request = rotated_valid && rotated_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD &&
@@ -51,42 +63,42 @@ module mcf_retention_checker #(
 
   // Ownership of every write
   assert_copy_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       copy_request |-> int'(copy_buffer) < NUM_RETENTION && retention_owned[copy_buffer] &&
       copy_owner == rotated_job[`MCF_JOB_CHANNEL]);
 
   assert_result_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       result_request |-> int'(result_buffer) < NUM_RETENTION && retention_owned[result_buffer] &&
       result_owner == result_job[`MCF_JOB_CHANNEL]);
 
   assert_single_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       !(copy_request && result_request && copy_buffer == result_buffer));
 
   // Write addresses stay inside the job's region
   assert_copy_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       copy_request |-> {1'b0, rotated_index} < copy_words);
 
   assert_result_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       result_request |-> {2'b00, result_index} < result_words);
 
   // Reads
   assert_read_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       (read_valid |-> int'(read_buffer) < NUM_RETENTION) and
       (search_read_valid |-> int'(search_read_buffer) < NUM_RETENTION) and
       (estimate_read_valid |-> int'(estimate_read_buffer) < NUM_RETENTION));
 
   // The feeder, the search and the gather never read one buffer in the same cycle
   assert_read_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       !(read_valid && search_read_valid && read_buffer == search_read_buffer));
 
   assert_estimate_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       !(estimate_read_valid && read_valid && estimate_read_buffer == read_buffer) &&
       !(estimate_read_valid && search_read_valid && estimate_read_buffer == search_read_buffer));
 
@@ -98,7 +110,7 @@ module mcf_retention_checker #(
         first_buffer = 0; first_buffer < NUM_RETENTION; first_buffer = first_buffer + 1
     ) begin : g_owner
       assert_owner_channel :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (off)
           retention_owned[first_buffer] |-> int'(retention_owner[first_buffer*CW+:CW]) < NUM_CHANNELS);
 
       for (
@@ -107,7 +119,7 @@ module mcf_retention_checker #(
           second_buffer = second_buffer + 1
       ) begin : g_pair
         assert_owner_unique :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (off)
             !(retention_owned[first_buffer] && retention_owned[second_buffer] &&
               retention_owner[first_buffer*CW+:CW] == retention_owner[second_buffer*CW+:CW]));
       end

@@ -31,15 +31,27 @@ module mcf_retention_owner_checker #(
     input logic [             3:0] owner         [NUM_RETENTION]
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam logic [2:0] STATE_RESERVED = 3'd1;
 
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant_request_valid)
+  assert property (@(posedge clk) disable iff (off) grant_valid |-> grant_request_valid)
   else $error("grant without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !retention_owned[grant_buffer])
+  assert property (@(posedge clk) disable iff (off) grant_valid |-> !retention_owned[grant_buffer])
   else $error("grant of an owned buffer");
 
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> retention_owned[$past(
+  assert property (@(posedge clk) disable iff (off) grant_valid |=> retention_owned[$past(
       grant_buffer
   )] && (retention_owner[$past(
       grant_buffer
@@ -48,20 +60,20 @@ module mcf_retention_owner_checker #(
   )))
   else $error("granted buffer not owned by the requester");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       analysis_dispatch_valid |-> pending[analysis_dispatch_buffer])
   else $error("analysis dispatch without a pending pass");
 
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> !acq_skipped_valid)
+  assert property (@(posedge clk) disable iff (off) grant_valid |=> !acq_skipped_valid)
   else $error("grant and skip for one request");
 
   // A buffer leaves its owner only by a release or with the estimator idle
   for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_buffer
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (off)
         retention_aborted[buffer] |-> retention_owned[buffer])
     else $error("aborted flag on a buffer that nobody owns");
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (off)
         retention_aborted[buffer] && $past(retention_owned[buffer]) |-> $past(
         retention_aborted[buffer]
     ) || (apply_valid && (apply_channel == retention_owner[buffer*4+:4])) ||
@@ -73,7 +85,7 @@ module mcf_retention_owner_checker #(
     wire [3:0] holder = owner[buffer];
     wire reserved = (buffer_state == STATE_RESERVED);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (off)
         reserved && (pilot_waiting[holder] || !channel_enable[holder] ||
         !channel_acquiring[holder] || (apply_valid && (apply_channel == holder))) |=>
         !(reserved && (holder == $past(
@@ -81,7 +93,7 @@ module mcf_retention_owner_checker #(
     ))))
     else $error("buffer still reserved for a channel that can't use it");
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (off)
         retention_owned[buffer] ##1 !retention_owned[buffer] |->
         $past(
         buffer_release_valid && (buffer_release_buffer == buffer)

@@ -46,6 +46,18 @@ module mcf_scheduler_checker #(
     input logic [               NUM_CHANNELS*152-1:0] head_data
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LOOKAHEAD = 4;
 
@@ -67,12 +79,12 @@ module mcf_scheduler_checker #(
   // Exclusive ownership
   for (genvar first = 0; first < NUM_RETENTION; first++) begin : g_owner_pair
     for (genvar second = first + 1; second < NUM_RETENTION; second++) begin : g_second
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (off)
           !(retention_owned[first] && retention_owned[second] &&
             (retention_owner[first*4+:4] == retention_owner[second*4+:4])))
       else $error("channel owns two retention buffers");
     end
-    assert property (@(posedge clk) disable iff (!rst_n) retention_owned[first] && $past(
+    assert property (@(posedge clk) disable iff (off) retention_owned[first] && $past(
         retention_owned[first]
     ) |-> $stable(
         retention_owner[first*4+:4]
@@ -81,13 +93,13 @@ module mcf_scheduler_checker #(
   end
 
   // Retention use only by the owner
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       retention_read_valid |->
       retention_owned[retention_read_buffer] &&
       (retention_owner[retention_read_buffer*4+:4] == feeder_job[8:5]))
   else $error("retention buffer read by a non-owner");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_first && !job_analysis && job_copy |->
       retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
   else $error("retention copy by a non-owner");
@@ -116,22 +128,22 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !credit_error)
+  assert property (@(posedge clk) disable iff (off) !credit_error)
   else $error("credit count moved without a transfer, a host write or a start");
 
   // Credits and reorder space
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       commit_record |-> credit_count[commit_channel*8+:8] != 8'd0)
   else $error("dispatch without a credit");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       commit_record |-> reorder_free >= {2'd0, commit_half})
   else $error("reorder reservation beyond 4096 words");
 
-  assert property (@(posedge clk) disable iff (!rst_n) reorder_free <= 13'(REORDER_WORDS))
+  assert property (@(posedge clk) disable iff (off) reorder_free <= 13'(REORDER_WORDS))
   else $error("reorder space count above 4096");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> !queue_full[symbol_descriptor[3:0]])
   else $error("descriptor posted to a full queue");
 
@@ -176,10 +188,10 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !lost_error)
+  assert property (@(posedge clk) disable iff (off) !lost_error)
   else $error("record dispatched that was never posted");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !order_error)
+  assert property (@(posedge clk) disable iff (off) !order_error)
   else $error("record dispatched out of per-channel order");
 
   // A record that arrived with credits keeps its own deadline
@@ -203,7 +215,7 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !key_error)
+  assert property (@(posedge clk) disable iff (off) !key_error)
   else $error("floor applied to a record outside the credit backlog");
 
   // Bounded wait: no idle FFT while a candidate is eligible
@@ -219,7 +231,7 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) idle_count <= IDLE_BOUND)
+  assert property (@(posedge clk) disable iff (off) idle_count <= IDLE_BOUND)
   else $error("FFT idle while a job is eligible");
 
   // Bounded wait: the strictly earliest eligible candidate waits at most one job
@@ -248,7 +260,7 @@ module mcf_scheduler_checker #(
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) wait_count[candidate] <= BLOCKING_BOUND)
+    assert property (@(posedge clk) disable iff (off) wait_count[candidate] <= BLOCKING_BOUND)
     else $error("earliest candidate waited past the blocking bound");
   end
 
@@ -266,20 +278,20 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (feed_first || feed_last) |-> feed_valid)
+  assert property (@(posedge clk) disable iff (off) (feed_first || feed_last) |-> feed_valid)
   else $error("feed marker without a word");
 
-  assert property (@(posedge clk) disable iff (!rst_n) feeding |-> feed_valid && !feed_first)
+  assert property (@(posedge clk) disable iff (off) feeding |-> feed_valid && !feed_first)
   else $error("feed gap or restart inside a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n) feed_valid && !feeding |-> feed_first)
+  assert property (@(posedge clk) disable iff (off) feed_valid && !feeding |-> feed_first)
   else $error("feed word outside a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid |-> feed_last == (feed_count == job_half - 1'b1))
   else $error("job length is not N/2 words");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid |-> feed_index == (feed_count[0] ? {1'b0, feed_count[10:1]} + (job_half >> 1) :
                                                     {1'b0, feed_count[10:1]}))
   else
@@ -287,16 +299,16 @@ module mcf_scheduler_checker #(
         "feed index out of half order: %0d count %0d half %0d", feed_index, feed_count, job_half
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) feeding |-> $stable(feed_job))
+  assert property (@(posedge clk) disable iff (off) feeding |-> $stable(feed_job))
   else $error("feed job changed inside a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(memory_read_valid && retention_read_valid))
+  assert property (@(posedge clk) disable iff (off) !(memory_read_valid && retention_read_valid))
   else $error("both feed sources read at once");
 
-  assert property (@(posedge clk) disable iff (!rst_n) perf_busy |-> perf_ready)
+  assert property (@(posedge clk) disable iff (off) perf_busy |-> perf_ready)
   else $error("busy without ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> $past(feed_valid))
+  assert property (@(posedge clk) disable iff (off) release_valid |-> $past(feed_valid))
   else $error("ring release away from a feed");
 
 endmodule

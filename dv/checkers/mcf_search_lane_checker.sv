@@ -19,6 +19,18 @@ module mcf_search_lane_checker #(
     input logic [ADDRESS_W-1:0] sum_address_reg
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   logic                 written_valid_reg;
   logic [ADDRESS_W-1:0] written_address_reg;
 
@@ -39,29 +51,29 @@ module mcf_search_lane_checker #(
 
   // The RAM word is stale for both hits, so each must be forwarded
   near_hit_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       scale_valid_reg && !scale_first_reg && near_hit |-> scale_near_reg);
 
   far_hit_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       scale_valid_reg && !scale_first_reg && far_hit && !near_hit |-> scale_far_reg);
 
   no_false_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       scale_valid_reg && !scale_first_reg |-> (!scale_near_reg || near_hit) &&
       (!scale_far_reg || far_hit));
 
   // A first-pilot sum starts from zero and has no earlier hit
   first_has_no_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       scale_valid_reg && scale_first_reg |-> !near_hit && !far_hit);
 
   readout_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(readout_valid && slot_use));
+  assert property (@(posedge clk) disable iff (off) !(readout_valid && slot_use));
 
   // The sum RAM may be shallower than its address space
   addresses_in_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       (!slot_use || int'(slot_address) < DEPTH) &&
       (!readout_valid || int'(readout_address) < DEPTH) &&
       (!sum_valid_reg || int'(sum_address_reg) < DEPTH));

@@ -40,22 +40,34 @@ module mcf_track_capture_checker (
     input logic [1:0] slot_top_reg
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   wire trk_fire = trk_valid && trk_ready;
 
   // No record is lost for want of a slot, and the output queue never overflows
   capture_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !capture_overflow)
+  assert property (@(posedge clk) disable iff (off) !capture_overflow)
   else $error("tracking record dropped, both slots busy");
 
   output_queue_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) issued_reg |-> out_push_ready)
+  assert property (@(posedge clk) disable iff (off) issued_reg |-> out_push_ready)
   else $error("triple pushed into a full output queue");
 
   capture_pilots_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> channel_pilots <= 5'd16);
+  assert property (@(posedge clk) disable iff (off) capture_start |-> channel_pilots <= 5'd16);
 
   fetch_done_before_next_record :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> !fetch_active_reg);
+  assert property (@(posedge clk) disable iff (off) capture_start |-> !fetch_active_reg);
 
   // The record's job stays put over the record
   logic in_record;
@@ -73,7 +85,7 @@ module mcf_track_capture_checker (
   end
 
   record_job_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       record_valid && in_record |-> record_job == record_job_held);
 
   // Every position the scan compares has been read
@@ -94,12 +106,12 @@ module mcf_track_capture_checker (
   end
 
   scan_head_position_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       scan_valid && pointer_reg < scan_count |-> int'(pointer_reg) < fetched[scan_slot])
   else $error("scan compared pilot %0d before its position was read", pointer_reg);
 
   scan_next_position_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       scan_valid && head_match && pointer_reg + 5'd1 < scan_count |->
       int'(pointer_reg) + 1 < fetched[scan_slot])
   else $error("scan compared pilot %0d before its position was read", pointer_reg + 1);
@@ -112,7 +124,7 @@ module mcf_track_capture_checker (
     if (!rst_n) begin
       pilot_counts.delete();
       triples_sent <= 0;
-    end else begin
+    end else if (reset_seen) begin
       if (capture_start) begin
         pilot_counts.push_back(int'(channel_pilots));
       end
@@ -138,7 +150,7 @@ module mcf_track_capture_checker (
   end
 
   triple_held_until_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       trk_valid && !trk_ready |=> trk_valid && $stable(
       trk_first
   ) && $stable(
@@ -156,19 +168,19 @@ module mcf_track_capture_checker (
   ));
 
   triple_exponent_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_valid |-> trk_exponent == '0);
+  assert property (@(posedge clk) disable iff (off) trk_valid |-> trk_exponent == '0);
 
   triple_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !trk_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !trk_valid);
 
   cover_two_pilots_one_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) next_match);
+  cover property (@(posedge clk) disable iff (off) next_match);
 
   cover_pilot_at_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_zero_reg != '0);
+  cover property (@(posedge clk) disable iff (off) slot_zero_reg != '0);
 
   cover_pilot_at_top :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_top_reg != '0);
+  cover property (@(posedge clk) disable iff (off) slot_top_reg != '0);
 
 endmodule
 

@@ -30,6 +30,18 @@ module mcf_window_combiner_checker (
     input logic       info_valid
 );
 
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
+
   wire frame_fire = frame_valid && frame_ready;
   wire beat_fire = m_axis_tvalid && m_axis_tready;
 
@@ -45,7 +57,7 @@ module mcf_window_combiner_checker (
       half_sizes.delete();
       beat_count <= 0;
       in_record  <= 1'b0;
-    end else begin
+    end else if (reset_seen) begin
       if (frame_fire && frame_first) begin
         half_sizes.push_back(128 << frame_job[`MCF_JOB_SIZE]);
       end
@@ -74,7 +86,7 @@ module mcf_window_combiner_checker (
 
   // Output stream
   output_held_until_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -85,25 +97,25 @@ module mcf_window_combiner_checker (
       m_axis_tlast
   ));
   output_fields_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axis_tvalid && in_record |-> m_axis_tdest == record_dest && m_axis_tuser == record_user);
   output_has_record_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> info_valid);
+  assert property (@(posedge clk) disable iff (off) m_axis_tvalid |-> info_valid);
   record_sent_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       beat_fire && m_axis_tlast |=> record_sent_valid && record_sent_channel == $past(
       m_axis_tdest
   ));
   record_sent_only_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) record_sent_valid |-> $past(
+  assert property (@(posedge clk) disable iff (off) record_sent_valid |-> $past(
       beat_fire && m_axis_tlast
   ));
   output_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid && !frame_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !m_axis_tvalid && !frame_ready);
 
   // Frame stream as seen by the combiner
   frame_held_until_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       frame_valid && !frame_ready |=> frame_valid && $stable(
       frame_data
   ) && $stable(
@@ -116,14 +128,14 @@ module mcf_window_combiner_checker (
       frame_job
   ));
   frame_first_is_word_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       frame_valid |-> frame_first == (frame_index == '0));
 
   // Window schedule
   tail_steps_never_meet_body :
-  assert property (@(posedge clk) disable iff (!rst_n) !(body_step && tail_state_reg != 2'd0));
+  assert property (@(posedge clk) disable iff (off) !(body_step && tail_state_reg != 2'd0));
   record_fields_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_push_ready);
+  assert property (@(posedge clk) disable iff (off) info_push |-> info_push_ready);
 
 endmodule
 

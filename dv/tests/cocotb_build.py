@@ -14,6 +14,8 @@ RTL = Path(os.environ.get("MCF_RTL_DIR", ROOT / "rtl")).resolve()
 CHECKERS = ROOT / "dv" / "checkers"
 BUILD = ROOT / "build" / os.environ.get("MCF_BUILD_TAG", "sim")
 SIM_SEED = int(os.environ.get("MCF_SIM_SEED", "7"))
+# Unit tests run from three random initial states, or from MCF_SIM_SEED alone when it is set
+UNIT_SEEDS = [SIM_SEED] if "MCF_SIM_SEED" in os.environ else [7, 5, 23]
 
 BUILD_ARGS = [
     "--assert",
@@ -27,7 +29,11 @@ BUILD_ARGS = [
     "-CFLAGS",
     "-O1",
 ]
-PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
+
+
+def plusargs(seed):
+    return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
 
 # MCF_COVERAGE=1 instruments line, branch and cover-point coverage; every run
 # then leaves coverage.dat in its working folder for scripts/coverage_report.py
@@ -60,12 +66,20 @@ def with_checkers(sources):
     return list(sources) + [path for path in checkers if path.exists()]
 
 
-def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sources=()):
+def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sources=(),
+        seed=None):
     """Build once into build/<tag>/<name> and run each cocotb module; fail on any failure.
 
     The modules are imported from test_dir and run with build/<tag>/<name>/<module> as the
-    working folder, so their output files stay out of the source tree.
+    working folder, so their output files stay out of the source tree. A run with an explicit
+    seed works in <module>/seed<seed> of that folder and reuses the build, because the seed
+    is a plusarg.
     """
+    if seed is None:
+        seed = SIM_SEED
+        folder = Path()
+    else:
+        folder = Path(f"seed{seed}")
     build_dir = BUILD / name
     runner = get_runner("verilator")
     runner.build(
@@ -79,21 +93,22 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
     )
     failures = []
     for module in modules:
-        results_xml = build_dir / module / "results.xml"
+        work_dir = build_dir / module / folder
+        results_xml = work_dir / "results.xml"
         runner.test(
             test_module=module,
             hdl_toplevel=toplevel,
             build_dir=build_dir,
-            test_dir=build_dir / module,
-            seed=SIM_SEED,
-            plusargs=PLUSARGS,
+            test_dir=work_dir,
+            seed=seed,
+            plusargs=plusargs(seed),
             extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"),
                                                       os.environ.get("PYTHONPATH", "")])},
             results_xml=str(results_xml),
         )
         total, failed = get_results(results_xml)
         if total == 0:
-            failures.append(f"{module}: no cocotb test ran")
+            failures.append(f"{module} (seed {seed}): no cocotb test ran")
         elif failed:
-            failures.append(f"{module}: {failed} of {total} cocotb tests failed")
+            failures.append(f"{module} (seed {seed}): {failed} of {total} cocotb tests failed")
     assert not failures, "; ".join(failures)

@@ -2,16 +2,20 @@
 
 from pathlib import Path
 
+import pytest
+
 import cocotb_build
 
 HERE = Path(__file__).parent
 
 
-def test_combiner():
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_combiner(seed):
     cocotb_build.run("combiner", "mcf_combiner_harness", cocotb_build.filelist("combiner"),
-                     ["test_combiner"], HERE, extra_sources=[HERE / "mcf_combiner_harness.v"])
+                     ["test_combiner"], HERE, extra_sources=[HERE / "mcf_combiner_harness.v"], seed=seed)
 
 
-def test_fft_chain():
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_fft_chain(seed):
     cocotb_build.run("fft_chain", "mcf_fft_chain_harness", cocotb_build.filelist("fft", "combiner"),
-                     ["test_fft_chain"], HERE, extra_sources=[HERE / "mcf_fft_chain_harness.v"])
+                     ["test_fft_chain"], HERE, extra_sources=[HERE / "mcf_fft_chain_harness.v"], seed=seed)

@@ -2,6 +2,8 @@
 
 from pathlib import Path
 
+import pytest
+
 import cocotb_build
 
 HERE = Path(__file__).parent
@@ -9,11 +11,13 @@ HERE = Path(__file__).parent
 NARROW = {"NUMERATOR_W": 24, "DENOMINATOR_W": 16, "INTEGER_W": 0, "FRACTION_W": 20, "TAG_W": 3}
 
 
-def test_divider():
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_divider(seed):
     cocotb_build.run("divider", "mcf_divider", cocotb_build.filelist("divider"),
-                     ["test_divider"], HERE)
+                     ["test_divider"], HERE, seed=seed)
 
 
-def test_divider_narrow():
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_divider_narrow(seed):
     cocotb_build.run("divider_narrow", "mcf_divider", cocotb_build.filelist("divider"),
-                     ["test_divider"], HERE, parameters=NARROW)
+                     ["test_divider"], HERE, parameters=NARROW, seed=seed)

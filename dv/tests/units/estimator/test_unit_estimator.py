@@ -2,11 +2,14 @@
 
 from pathlib import Path
 
+import pytest
+
 import cocotb_build
 
 HERE = Path(__file__).parent
 
 
-def test_estimator():
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_estimator(seed):
     cocotb_build.run("estimator", "mcf_fine_estimator", cocotb_build.filelist("estimator"),
-                     ["test_estimator"], HERE)
+                     ["test_estimator"], HERE, seed=seed)

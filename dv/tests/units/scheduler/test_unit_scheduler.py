@@ -2,19 +2,23 @@
 
 from pathlib import Path
 
+import pytest
+
 import cocotb_build
 
 HERE = Path(__file__).parent
 
 
-def run(module):
+def run(module, seed):
     cocotb_build.run("scheduler", "tb_scheduler", cocotb_build.filelist("scheduler"), [module],
-                     HERE, extra_sources=[HERE / "tb_scheduler.sv"])
+                     HERE, extra_sources=[HERE / "tb_scheduler.sv"], seed=seed)
 
 
-def test_scheduler():
-    run("test_scheduler")
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_scheduler(seed):
+    run("test_scheduler", seed)
 
 
-def test_scheduler_rules():
-    run("test_scheduler_rules")
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_scheduler_rules(seed):
+    run("test_scheduler_rules", seed)

@@ -2,12 +2,15 @@
 
 from pathlib import Path
 
+import pytest
+
 import cocotb_build
 
 HERE = Path(__file__).parent
 
 
-def test_tracking():
+@pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
+def test_tracking(seed):
     cocotb_build.run("tracking", "mcf_tracking_harness", cocotb_build.filelist("tracking"),
                      ["test_capture", "test_loop"], HERE,
-                     extra_sources=[HERE / "mcf_tracking_harness.v"])
+                     extra_sources=[HERE / "mcf_tracking_harness.v"], seed=seed)
