@@ -165,6 +165,26 @@ module mcf_coarse_search_checker #(
   readout_after_accumulation :
   assert property (@(posedge clk) disable iff (off) readout_valid |-> !bin_valid_reg && !read_valid);
 
+  // Search outcomes at Q = 1 and Q = 2
+  cover_search_found_q1 :
+  cover property (@(posedge clk) disable iff (off)
+      done_valid && !doubled_reg && done_outcome == `MCF_SEARCH_FOUND);
+  cover_search_no_pilot_q1 :
+  cover property (@(posedge clk) disable iff (off)
+      done_valid && !doubled_reg && done_outcome == `MCF_SEARCH_NO_PILOT);
+  cover_search_split_q1 :
+  cover property (@(posedge clk) disable iff (off)
+      done_valid && !doubled_reg && done_outcome == `MCF_SEARCH_SPLIT);
+  cover_search_found_q2 :
+  cover property (@(posedge clk) disable iff (off)
+      done_valid && doubled_reg && done_outcome == `MCF_SEARCH_FOUND);
+  cover_search_no_pilot_q2 :
+  cover property (@(posedge clk) disable iff (off)
+      done_valid && doubled_reg && done_outcome == `MCF_SEARCH_NO_PILOT);
+  cover_search_split_q2 :
+  cover property (@(posedge clk) disable iff (off)
+      done_valid && doubled_reg && done_outcome == `MCF_SEARCH_AMBIGUOUS);
+
 endmodule
 
 bind mcf_coarse_search mcf_coarse_search_checker #(.NUM_RETENTION(NUM_RETENTION)) u_checker (.*);

@@ -1,3 +1,5 @@
+`include "mcf_defs.vh"
+
 // Bound assertions on the commit check sequence
 module mcf_commit_check_checker #(
     parameter NUM_CHANNELS = 16
@@ -69,6 +71,25 @@ module mcf_commit_check_checker #(
   assert property (@(posedge clk) disable iff (off) verdict_valid |=> !checking[$past(
       verdict_channel
   )]);
+
+  // Commit verdicts, every rejection reason
+  cover_commit_accepted :
+  cover property (@(posedge clk) disable iff (off) verdict_valid && verdict_accepted);
+  cover_reject_range :
+  cover property (@(posedge clk) disable iff (off)
+      verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_RANGE);
+  cover_reject_rate :
+  cover property (@(posedge clk) disable iff (off)
+      verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_RATE);
+  cover_reject_memory :
+  cover property (@(posedge clk) disable iff (off)
+      verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_MEMORY);
+  cover_reject_pending :
+  cover property (@(posedge clk) disable iff (off)
+      verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_PENDING);
+  cover_reject_draining :
+  cover property (@(posedge clk) disable iff (off)
+      verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_DRAINING);
 
 endmodule
 

@@ -56,6 +56,55 @@ module mcf_event_counters_checker (
     end
   endgenerate
 
+  logic [`MCF_COUNTERS-1:0] saturated;
+
+  always_comb begin
+    for (int index = 0; index < `MCF_COUNTERS; index++) begin
+      saturated[index] = counters[index*16+:16] == 16'hFFFF;
+    end
+  end
+
+  // Every counter counts at least once, and one saturates
+  cover_count_drop_disabled :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DROP_DISABLED]);
+  cover_count_drop_idle :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DROP_IDLE]);
+  cover_count_drop_policed :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DROP_POLICED]);
+  cover_count_discard_policed :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DISCARD_POLICED]);
+  cover_count_discard_short :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DISCARD_SHORT]);
+  cover_count_discard_reserved :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DISCARD_RESERVED]);
+  cover_count_discard_overrun :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_DISCARD_OVERRUN]);
+  cover_count_symbol_accepted :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_SYMBOL_ACCEPTED]);
+  cover_count_record_sent :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_RECORD_SENT]);
+  cover_count_credit_overflow :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_CREDIT_OVERFLOW]);
+  cover_count_acq_skipped :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_ACQ_SKIPPED]);
+  cover_count_acq_success :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_ACQ_SUCCESS]);
+  cover_count_acq_no_pilot :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_ACQ_NO_PILOT]);
+  cover_count_acq_split :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_ACQ_SPLIT]);
+  cover_count_acq_aborted :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_ACQ_ABORTED]);
+  cover_count_stale_epoch :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_STALE_EPOCH]);
+  cover_count_stale_generation :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_STALE_GENERATION]);
+  cover_count_lock_loss :
+  cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_LOCK_LOSS]);
+  cover_count_saturated :
+  cover property (@(posedge clk) disable iff (off)
+      |(event_hit & saturated));
+
 endmodule
 
 bind mcf_event_counters mcf_event_counters_checker u_counters_checker (

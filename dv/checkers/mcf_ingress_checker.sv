@@ -121,6 +121,22 @@ module mcf_ingress_checker #(
   assert property (@(posedge clk) disable iff (off)
       release_valid |-> {1'b0, release_channel} < CHANNEL_LIMIT && release_granules != 0);
 
+  // Every drop and discard reason
+  cover_ingress_drop_disabled :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DROP_DISABLED]);
+  cover_ingress_drop_idle :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DROP_IDLE]);
+  cover_ingress_drop_policed :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DROP_POLICED]);
+  cover_ingress_discard_policed :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DISCARD_POLICED]);
+  cover_ingress_discard_short :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DISCARD_SHORT]);
+  cover_ingress_discard_reserved :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DISCARD_RESERVED]);
+  cover_ingress_discard_overrun :
+  cover property (@(posedge clk) disable iff (off) event_valid[`MCF_COUNT_DISCARD_OVERRUN]);
+
 endmodule
 
 bind mcf_ingress mcf_ingress_checker #(

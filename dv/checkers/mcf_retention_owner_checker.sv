@@ -28,7 +28,8 @@ module mcf_retention_owner_checker #(
     input logic [NUM_CHANNELS-1:0] channel_acquiring,
     input logic [NUM_CHANNELS-1:0] pilot_waiting,
     input logic [             2:0] state         [NUM_RETENTION],
-    input logic [             3:0] owner         [NUM_RETENTION]
+    input logic [             3:0] owner         [NUM_RETENTION],
+    input logic [NUM_RETENTION-1:0] pass
 );
 
   // Assertions start with the first reset, because the simulator may see a
@@ -43,7 +44,12 @@ module mcf_retention_owner_checker #(
 
   wire off = !rst_n || !reset_seen;
 
+  localparam logic [2:0] STATE_FREE = 3'd0;
   localparam logic [2:0] STATE_RESERVED = 3'd1;
+  localparam logic [2:0] STATE_COPY = 3'd2;
+  localparam logic [2:0] STATE_PENDING = 3'd3;
+  localparam logic [2:0] STATE_RUNNING = 3'd4;
+  localparam logic [2:0] STATE_HOLD = 3'd5;
 
   assert property (@(posedge clk) disable iff (off) grant_valid |-> grant_request_valid)
   else $error("grant without a request");
@@ -103,6 +109,60 @@ module mcf_retention_owner_checker #(
     else $error("buffer freed while the estimator reads it");
   end
 
+  // Buffer states seen on any buffer
+  logic [5:0] state_seen;
+  logic       odd_pending_seen;
+  logic       odd_running_seen;
+  logic       aborted_hold_seen;
+  logic       reserved_grant;
+
+  always_comb begin
+    state_seen        = '0;
+    odd_pending_seen  = 1'b0;
+    odd_running_seen  = 1'b0;
+    aborted_hold_seen = 1'b0;
+    for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+      if (state[buffer] <= STATE_HOLD) begin
+        state_seen[state[buffer]] = 1'b1;
+      end
+      odd_pending_seen = odd_pending_seen || (state[buffer] == STATE_PENDING && pass[buffer]);
+      odd_running_seen = odd_running_seen || (state[buffer] == STATE_RUNNING && pass[buffer]);
+      aborted_hold_seen = aborted_hold_seen ||
+          (state[buffer] == STATE_HOLD && retention_aborted[buffer] && estimator_busy[buffer]);
+    end
+    reserved_grant = grant_valid && state[grant_buffer] == STATE_RESERVED;
+  end
+
+  cover_buffer_free :
+  cover property (@(posedge clk) disable iff (off) state_seen[STATE_FREE]);
+  cover_buffer_reserved :
+  cover property (@(posedge clk) disable iff (off) state_seen[STATE_RESERVED]);
+  cover_buffer_copy :
+  cover property (@(posedge clk) disable iff (off) state_seen[STATE_COPY]);
+  cover_buffer_pending :
+  cover property (@(posedge clk) disable iff (off) state_seen[STATE_PENDING]);
+  cover_buffer_running :
+  cover property (@(posedge clk) disable iff (off) state_seen[STATE_RUNNING]);
+  cover_buffer_hold :
+  cover property (@(posedge clk) disable iff (off) state_seen[STATE_HOLD]);
+  cover_buffer_odd_pending :
+  cover property (@(posedge clk) disable iff (off) odd_pending_seen);
+  cover_buffer_odd_running :
+  cover property (@(posedge clk) disable iff (off) odd_running_seen);
+  cover_buffer_aborted_draining :
+  cover property (@(posedge clk) disable iff (off) aborted_hold_seen);
+
+  // Every buffer held, a skip while they are, and the reservation hand-over
+  cover_all_buffers_held :
+  cover property (@(posedge clk) disable iff (off) &retention_owned);
+  cover_skip_all_held :
+  cover property (@(posedge clk) disable iff (off) acq_skipped_valid && (&retention_owned));
+  cover_reservation_handover :
+  cover property (@(posedge clk) disable iff (off) reserved_grant);
+  cover_reservation_dropped :
+  cover property (@(posedge clk) disable iff (off)
+      state_seen[STATE_RESERVED] && !reserved_grant ##1 !state_seen[STATE_RESERVED]);
+
 endmodule
 
 bind mcf_retention_owner mcf_retention_owner_checker #(
@@ -132,5 +192,6 @@ bind mcf_retention_owner mcf_retention_owner_checker #(
     .channel_acquiring       (channel_acquiring),
     .pilot_waiting           (pilot_waiting),
     .state                   (state_reg),
-    .owner                   (owner_reg)
+    .owner                   (owner_reg),
+    .pass                    (pass_reg)
 );

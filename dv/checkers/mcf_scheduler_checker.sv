@@ -32,6 +32,7 @@ module mcf_scheduler_checker #(
     input logic                       release_valid,
     input logic                       perf_busy,
     input logic                       perf_ready,
+    input logic                       credit_overflow_valid,
 
     // Internal state
     input logic                                       commit_record,
@@ -311,6 +312,89 @@ module mcf_scheduler_checker #(
   assert property (@(posedge clk) disable iff (off) release_valid |-> $past(feed_valid))
   else $error("ring release away from a feed");
 
+  // Credits at zero with a record waiting, host load and overflow
+  logic credit_zero_waiting;
+
+  always_comb begin
+    credit_zero_waiting = 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (head_valid[channel] && credit_count[channel*8+:8] == 8'd0) begin
+        credit_zero_waiting = 1'b1;
+      end
+    end
+  end
+
+  cover_credit_zero :
+  cover property (@(posedge clk) disable iff (off) credit_zero_waiting);
+  cover_credit_load :
+  cover property (@(posedge clk) disable iff (off) credit_load_valid);
+  cover_credit_overflow :
+  cover property (@(posedge clk) disable iff (off) credit_overflow_valid);
+
+  // Consecutive job sizes, and records right around an odd pass of 2,048 points
+  logic       previous_valid;
+  logic [1:0] previous_size;
+  logic       previous_odd;
+  logic       previous_last_cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      previous_valid      <= 1'b0;
+      previous_last_cycle <= 1'b0;
+    end else begin
+      previous_last_cycle <= feed_valid && feed_last;
+      if (feed_valid && feed_first) begin
+        previous_valid <= 1'b1;
+        previous_size  <= job_size;
+        previous_odd   <= job_analysis && feed_job[1];
+      end
+    end
+  end
+
+  wire start_after = feed_valid && feed_first && previous_valid;
+  wire back_to_back = start_after && previous_last_cycle;
+
+  cover_sizes_256_then_256 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd0);
+  cover_sizes_256_then_512 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd1);
+  cover_sizes_256_then_1024 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd2);
+  cover_sizes_256_then_2048 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd3);
+  cover_sizes_512_then_256 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd0);
+  cover_sizes_512_then_512 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd1);
+  cover_sizes_512_then_1024 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd2);
+  cover_sizes_512_then_2048 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd3);
+  cover_sizes_1024_then_256 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd0);
+  cover_sizes_1024_then_512 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd1);
+  cover_sizes_1024_then_1024 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd2);
+  cover_sizes_1024_then_2048 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd3);
+  cover_sizes_2048_then_256 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd0);
+  cover_sizes_2048_then_512 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd1);
+  cover_sizes_2048_then_1024 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd2);
+  cover_sizes_2048_then_2048 :
+  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd3);
+
+  cover_256_after_odd_2048 :
+  cover property (@(posedge clk) disable iff (off)
+      back_to_back && previous_odd && previous_size == 2'd3 && !job_analysis && job_size == 2'd0);
+  cover_odd_2048_after_256 :
+  cover property (@(posedge clk) disable iff (off)
+      back_to_back && !previous_odd && previous_size == 2'd0 && job_analysis && feed_job[1] &&
+      job_size == 2'd3);
+
 endmodule
 
 bind mcf_scheduler mcf_scheduler_checker #(
@@ -339,6 +423,7 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .release_valid        (release_valid),
     .perf_busy            (perf_busy),
     .perf_ready           (perf_ready),
+    .credit_overflow_valid(credit_overflow_valid),
     .commit_record        (commit_record),
     .commit_channel       (commit_channel),
     .reorder_free         (reorder_free_reg),

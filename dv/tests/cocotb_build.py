@@ -72,8 +72,9 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
 
     The modules are imported from test_dir and run with build/<tag>/<name>/<module> as the
     working folder, so their output files stay out of the source tree. A run with an explicit
-    seed works in <module>/seed<seed> of that folder and reuses the build, because the seed
-    is a plusarg.
+    seed takes its random initial state from that seed and works in <module>/seed<seed> of
+    that folder. It reuses the build, because the seed is a plusarg. The stimulus seed of the
+    cocotb modules stays SIM_SEED, so every initial state sees the same stimulus.
     """
     if seed is None:
         seed = SIM_SEED
@@ -100,7 +101,7 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
             hdl_toplevel=toplevel,
             build_dir=build_dir,
             test_dir=work_dir,
-            seed=seed,
+            seed=SIM_SEED,
             plusargs=plusargs(seed),
             extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"),
                                                       os.environ.get("PYTHONPATH", "")])},
