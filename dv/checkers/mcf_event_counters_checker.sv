@@ -56,11 +56,15 @@ module mcf_event_counters_checker (
     end
   endgenerate
 
-  logic [`MCF_COUNTERS-1:0] saturated;
+  // A saturated counter that sees its event, registered for the cover point below
+  logic saturated_hit;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
+    saturated_hit <= 1'b0;
     for (int index = 0; index < `MCF_COUNTERS; index++) begin
-      saturated[index] = counters[index*16+:16] == 16'hFFFF;
+      if (event_hit[index] && counters[index*16+:16] == 16'hFFFF) begin
+        saturated_hit <= 1'b1;
+      end
     end
   end
 
@@ -102,8 +106,7 @@ module mcf_event_counters_checker (
   cover_count_lock_loss :
   cover property (@(posedge clk) disable iff (off) event_hit[`MCF_COUNT_LOCK_LOSS]);
   cover_count_saturated :
-  cover property (@(posedge clk) disable iff (off)
-      |(event_hit & saturated));
+  cover property (@(posedge clk) disable iff (off) saturated_hit);
 
 endmodule
 

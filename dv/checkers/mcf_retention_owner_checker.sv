@@ -29,7 +29,13 @@ module mcf_retention_owner_checker #(
     input logic [NUM_CHANNELS-1:0] pilot_waiting,
     input logic [             2:0] state         [NUM_RETENTION],
     input logic [             3:0] owner         [NUM_RETENTION],
-    input logic [NUM_RETENTION-1:0] pass
+    input logic [NUM_RETENTION-1:0] pass,
+    input logic [             15:0] age           [NUM_RETENTION],
+    input logic [             15:0] reserve_timeout,
+    input logic                     copy_done_valid,
+    input logic [              1:0] copy_done_buffer,
+    input logic                     analysis_end_valid,
+    input logic [              1:0] analysis_end_buffer
 );
 
   // Assertions start with the first reset, because the simulator may see a
@@ -109,28 +115,106 @@ module mcf_retention_owner_checker #(
     else $error("buffer freed while the estimator reads it");
   end
 
-  // Buffer states seen on any buffer
+  // Twins of the ownership proof: jobs in flight belong to the owner, and the
+  // bookkeeping of the proof matches the buffer states
+  logic [NUM_RETENTION-1:0] copy_flight;
+  logic [NUM_RETENTION-1:0] analysis_flight;
+  logic [              3:0] job_channel    [NUM_RETENTION];
+
+  always_ff @(posedge clk) begin
+    for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+      if (!rst_n) begin
+        copy_flight[buffer]     <= 1'b0;
+        analysis_flight[buffer] <= 1'b0;
+      end else begin
+        if (grant_valid && (grant_buffer == buffer)) begin
+          copy_flight[buffer] <= 1'b1;
+          job_channel[buffer] <= grant_request_channel;
+        end else if (copy_done_valid && (copy_done_buffer == buffer)) begin
+          copy_flight[buffer] <= 1'b0;
+        end
+        if (analysis_dispatch_valid && (analysis_dispatch_buffer == buffer)) begin
+          analysis_flight[buffer] <= 1'b1;
+        end else if (analysis_end_valid && (analysis_end_buffer == buffer)) begin
+          analysis_flight[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_twin
+    wire [3:0] buffer_owner = retention_owner[buffer*4+:4];
+
+    assert property (@(posedge clk) disable iff (off)
+        retention_owned[buffer] |-> int'(buffer_owner) < NUM_CHANNELS)
+    else $error("buffer owned by a channel out of range");
+
+    assert property (@(posedge clk) disable iff (off)
+        copy_flight[buffer] || analysis_flight[buffer] || pending[buffer] |->
+        retention_owned[buffer] && (buffer_owner == job_channel[buffer]))
+    else $error("job of buffer %0d without its owner", buffer);
+
+    assert property (@(posedge clk) disable iff (off)
+        !(copy_flight[buffer] && analysis_flight[buffer]) &&
+        !(pending[buffer] && (copy_flight[buffer] || analysis_flight[buffer])))
+    else $error("two jobs of buffer %0d at once", buffer);
+
+    assert property (@(posedge clk) disable iff (off)
+        copy_flight[buffer] == (state[buffer] == STATE_COPY) &&
+        analysis_flight[buffer] == (state[buffer] == STATE_RUNNING) && state[buffer] <= STATE_HOLD)
+    else $error("buffer %0d state differs from its jobs", buffer);
+
+    assert property (@(posedge clk) disable iff (off)
+        state[buffer] == STATE_RESERVED |-> int'(owner[buffer]) < NUM_CHANNELS)
+    else $error("buffer reserved for a channel out of range");
+
+    // A reservation also ends once its holder has waited reserve_timeout periods
+    logic [3:0] holder_before;
+
+    always_ff @(posedge clk) begin
+      holder_before <= owner[buffer];
+    end
+
+    assert property (@(posedge clk) disable iff (off)
+        state[buffer] == STATE_RESERVED && age[buffer] >= reserve_timeout |=>
+        !(state[buffer] == STATE_RESERVED && owner[buffer] == holder_before))
+    else $error("reservation of buffer %0d outlived its timeout", buffer);
+  end
+
+  // Buffer states seen on any buffer. Cover points sample registered flags, because a
+  // local net of a bound checker is sampled after the clock edge's updates in this simulator.
   logic [5:0] state_seen;
   logic       odd_pending_seen;
   logic       odd_running_seen;
   logic       aborted_hold_seen;
   logic       reserved_grant;
+  logic       all_held;
+  logic       skip_all_held;
+  logic       reserve_dropped;
 
-  always_comb begin
-    state_seen        = '0;
-    odd_pending_seen  = 1'b0;
-    odd_running_seen  = 1'b0;
-    aborted_hold_seen = 1'b0;
+  always_ff @(posedge clk) begin
+    state_seen        <= '0;
+    odd_pending_seen  <= 1'b0;
+    odd_running_seen  <= 1'b0;
+    aborted_hold_seen <= 1'b0;
+    reserve_dropped   <= 1'b0;
     for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
       if (state[buffer] <= STATE_HOLD) begin
-        state_seen[state[buffer]] = 1'b1;
+        state_seen[state[buffer]] <= 1'b1;
       end
-      odd_pending_seen = odd_pending_seen || (state[buffer] == STATE_PENDING && pass[buffer]);
-      odd_running_seen = odd_running_seen || (state[buffer] == STATE_RUNNING && pass[buffer]);
-      aborted_hold_seen = aborted_hold_seen ||
-          (state[buffer] == STATE_HOLD && retention_aborted[buffer] && estimator_busy[buffer]);
+      if (state[buffer] == STATE_PENDING && pass[buffer]) begin
+        odd_pending_seen <= 1'b1;
+      end
+      if (state[buffer] == STATE_RUNNING && pass[buffer]) begin
+        odd_running_seen <= 1'b1;
+      end
+      if (state[buffer] == STATE_HOLD && retention_aborted[buffer] && estimator_busy[buffer]) begin
+        aborted_hold_seen <= 1'b1;
+      end
     end
-    reserved_grant = grant_valid && state[grant_buffer] == STATE_RESERVED;
+    reserved_grant <= grant_valid && state[grant_buffer] == STATE_RESERVED;
+    all_held       <= &retention_owned;
+    skip_all_held  <= acq_skipped_valid && (&retention_owned);
   end
 
   cover_buffer_free :
@@ -154,9 +238,9 @@ module mcf_retention_owner_checker #(
 
   // Every buffer held, a skip while they are, and the reservation hand-over
   cover_all_buffers_held :
-  cover property (@(posedge clk) disable iff (off) &retention_owned);
+  cover property (@(posedge clk) disable iff (off) all_held);
   cover_skip_all_held :
-  cover property (@(posedge clk) disable iff (off) acq_skipped_valid && (&retention_owned));
+  cover property (@(posedge clk) disable iff (off) skip_all_held);
   cover_reservation_handover :
   cover property (@(posedge clk) disable iff (off) reserved_grant);
   cover_reservation_dropped :
@@ -193,5 +277,11 @@ bind mcf_retention_owner mcf_retention_owner_checker #(
     .pilot_waiting           (pilot_waiting),
     .state                   (state_reg),
     .owner                   (owner_reg),
-    .pass                    (pass_reg)
+    .pass                    (pass_reg),
+    .age                     (age_reg),
+    .reserve_timeout         (reserve_timeout),
+    .copy_done_valid         (copy_done_valid),
+    .copy_done_buffer        (copy_done_buffer),
+    .analysis_end_valid      (analysis_end_valid),
+    .analysis_end_buffer     (analysis_end_buffer)
 );

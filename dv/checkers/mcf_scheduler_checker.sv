@@ -15,10 +15,17 @@ module mcf_scheduler_checker #(
     input logic [ NUM_CHANNELS*8-1:0] credit_count,
     input logic                       s_axis_credit_tvalid,
     input logic [                3:0] s_axis_credit_tdest,
+    input logic                       s_axis_credit_tready,
+    input logic [                7:0] s_axis_credit_tdata,
     input logic                       credit_load_valid,
     input logic [                3:0] credit_load_channel,
+    input logic [                7:0] credit_load_value,
     input logic                       credit_add_valid,
     input logic [                3:0] credit_add_channel,
+    input logic [                8:0] credit_add_value,
+    input logic                       result_valid,
+    input logic                       result_last,
+    input logic [              128:0] result_job,
     input logic                       memory_read_valid,
     input logic                       retention_read_valid,
     input logic [                1:0] retention_read_buffer,
@@ -131,6 +138,73 @@ module mcf_scheduler_checker #(
 
   assert property (@(posedge clk) disable iff (off) !credit_error)
   else $error("credit count moved without a transfer, a host write or a start");
+
+  // Credit count against the reference count of the formal harness
+  logic [7:0] credit_model[NUM_CHANNELS];
+
+  function automatic logic [7:0] limited(input logic signed [11:0] total);
+    if (total < 0) limited = 8'd0;
+    else if (total > 255) limited = 8'd255;
+    else limited = total[7:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic signed [11:0] total;
+      total = 12'(signed'({1'b0, credit_model[channel]}));
+      if (credit_load_valid && (credit_load_channel == channel)) begin
+        total = 12'(signed'({1'b0, credit_load_value}));
+      end else begin
+        if (credit_add_valid && (credit_add_channel == channel)) begin
+          total = total + 12'(signed'(credit_add_value));
+        end
+        if (commit_record && (commit_channel == channel)) begin
+          total = total - 12'sd1;
+        end
+      end
+      if (s_axis_credit_tvalid && s_axis_credit_tready && (s_axis_credit_tdest == channel)) begin
+        total = total + 12'(signed'({1'b0, s_axis_credit_tdata}));
+      end
+      credit_model[channel] <= rst_n ? limited(total) : 8'd0;
+    end
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_credit
+    assert property (@(posedge clk) disable iff (off)
+        credit_count[channel*8+:8] == credit_model[channel])
+    else $error("credit count of channel %0d differs from the reference count", channel);
+  end
+
+  // A copy or analysis job's buffer stays with the job's channel until its last result
+  logic [1:0] flight_jobs   [NUM_RETENTION];
+  logic [3:0] flight_channel[NUM_RETENTION];
+
+  for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_flight
+    wire fed = feed_valid && feed_first && (job_analysis || job_copy) && (job_buffer == buffer);
+    wire ended = result_valid && result_last && (result_job[0] || result_job[2]) &&
+        (result_job[4:3] == buffer);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flight_jobs[buffer] <= '0;
+      end else begin
+        flight_jobs[buffer] <= flight_jobs[buffer] + 2'(fed) - 2'(ended);
+      end
+      if (fed) begin
+        flight_channel[buffer] <= job_channel;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (off)
+        flight_jobs[buffer] != '0 |->
+        retention_owned[buffer] && (retention_owner[buffer*4+:4] == flight_channel[buffer]))
+    else $error("retention buffer %0d left its owner with a job in flight", buffer);
+  end
+
+  assert property (@(posedge clk) disable iff (off)
+      feed_first && job_analysis |->
+      retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
+  else $error("analysis pass by a non-owner");
 
   // Credits and reorder space
   assert property (@(posedge clk) disable iff (off)
@@ -312,32 +386,41 @@ module mcf_scheduler_checker #(
   assert property (@(posedge clk) disable iff (off) release_valid |-> $past(feed_valid))
   else $error("ring release away from a feed");
 
-  // Credits at zero with a record waiting, host load and overflow
-  logic credit_zero_waiting;
+  // Cover points sample registered flags, because a local net of a bound checker
+  // is sampled after the clock edge's updates in this simulator
 
-  always_comb begin
-    credit_zero_waiting = 1'b0;
+  // Credits at zero with a record waiting, host load and overflow
+  logic credit_zero_hit;
+
+  always_ff @(posedge clk) begin
+    credit_zero_hit <= 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (head_valid[channel] && credit_count[channel*8+:8] == 8'd0) begin
-        credit_zero_waiting = 1'b1;
+        credit_zero_hit <= 1'b1;
       end
     end
   end
 
   cover_credit_zero :
-  cover property (@(posedge clk) disable iff (off) credit_zero_waiting);
+  cover property (@(posedge clk) disable iff (off) credit_zero_hit);
   cover_credit_load :
   cover property (@(posedge clk) disable iff (off) credit_load_valid);
   cover_credit_overflow :
   cover property (@(posedge clk) disable iff (off) credit_overflow_valid);
 
-  // Consecutive job sizes, and records right around an odd pass of 2,048 points
-  logic       previous_valid;
-  logic [1:0] previous_size;
-  logic       previous_odd;
-  logic       previous_last_cycle;
+  // Consecutive job sizes, and records right after and before an odd pass of 2,048 points
+  logic        previous_valid;
+  logic [ 1:0] previous_size;
+  logic        previous_odd;
+  logic        previous_last_cycle;
+  logic [15:0] size_pair_hit;
+  logic        small_after_odd_hit;
+  logic        odd_after_small_hit;
 
   always_ff @(posedge clk) begin
+    size_pair_hit       <= '0;
+    small_after_odd_hit <= 1'b0;
+    odd_after_small_hit <= 1'b0;
     if (!rst_n) begin
       previous_valid      <= 1'b0;
       previous_last_cycle <= 1'b0;
@@ -347,53 +430,54 @@ module mcf_scheduler_checker #(
         previous_valid <= 1'b1;
         previous_size  <= job_size;
         previous_odd   <= job_analysis && feed_job[1];
+        if (previous_valid) begin
+          size_pair_hit[{previous_size, job_size}] <= 1'b1;
+          small_after_odd_hit <= previous_last_cycle && previous_odd && previous_size == 2'd3 &&
+              !job_analysis && job_size == 2'd0;
+          odd_after_small_hit <= previous_last_cycle && !previous_odd && previous_size == 2'd0 &&
+              job_analysis && feed_job[1] && job_size == 2'd3;
+        end
       end
     end
   end
 
-  wire start_after = feed_valid && feed_first && previous_valid;
-  wire back_to_back = start_after && previous_last_cycle;
-
   cover_sizes_256_then_256 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd0);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[0]);
   cover_sizes_256_then_512 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd1);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[1]);
   cover_sizes_256_then_1024 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd2);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[2]);
   cover_sizes_256_then_2048 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd0 && job_size == 2'd3);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[3]);
   cover_sizes_512_then_256 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd0);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[4]);
   cover_sizes_512_then_512 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd1);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[5]);
   cover_sizes_512_then_1024 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd2);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[6]);
   cover_sizes_512_then_2048 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd1 && job_size == 2'd3);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[7]);
   cover_sizes_1024_then_256 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd0);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[8]);
   cover_sizes_1024_then_512 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd1);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[9]);
   cover_sizes_1024_then_1024 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd2);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[10]);
   cover_sizes_1024_then_2048 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd2 && job_size == 2'd3);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[11]);
   cover_sizes_2048_then_256 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd0);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[12]);
   cover_sizes_2048_then_512 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd1);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[13]);
   cover_sizes_2048_then_1024 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd2);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[14]);
   cover_sizes_2048_then_2048 :
-  cover property (@(posedge clk) disable iff (off) start_after && previous_size == 2'd3 && job_size == 2'd3);
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[15]);
 
   cover_256_after_odd_2048 :
-  cover property (@(posedge clk) disable iff (off)
-      back_to_back && previous_odd && previous_size == 2'd3 && !job_analysis && job_size == 2'd0);
+  cover property (@(posedge clk) disable iff (off) small_after_odd_hit);
   cover_odd_2048_after_256 :
-  cover property (@(posedge clk) disable iff (off)
-      back_to_back && !previous_odd && previous_size == 2'd0 && job_analysis && feed_job[1] &&
-      job_size == 2'd3);
+  cover property (@(posedge clk) disable iff (off) odd_after_small_hit);
 
 endmodule
 
@@ -434,10 +518,17 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .feeder_job           (u_feeder.job_reg),
     .s_axis_credit_tvalid (s_axis_credit_tvalid),
     .s_axis_credit_tdest  (s_axis_credit_tdest),
+    .s_axis_credit_tready (s_axis_credit_tready),
+    .s_axis_credit_tdata  (s_axis_credit_tdata),
     .credit_load_valid    (credit_load_valid),
     .credit_load_channel  (credit_load_channel),
+    .credit_load_value    (credit_load_value),
     .credit_add_valid     (credit_add_valid),
     .credit_add_channel   (credit_add_channel),
+    .credit_add_value     (credit_add_value),
+    .result_valid         (result_valid),
+    .result_last          (result_last),
+    .result_job           (result_job),
     .head_valid           (head_valid),
     .head_data            (head_data)
 );

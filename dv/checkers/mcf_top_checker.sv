@@ -70,6 +70,25 @@ module mcf_top_checker #(
   wire apply_mode = apply_valid && apply_new[`MCF_CFG_ENABLE] &&
       apply_new[`MCF_CFG_MODE] != apply_old[`MCF_CFG_MODE];
 
+  // Record jobs of each channel between their first feed word and their last result
+  logic [3:0] jobs_in_fft[NUM_CHANNELS];
+
+  wire feed_record = feed_valid && feed_first && feed_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
+  wire result_record = result_valid && result_last &&
+      result_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!rst_n) begin
+        jobs_in_fft[channel] <= '0;
+      end else begin
+        jobs_in_fft[channel] <= jobs_in_fft[channel] +
+            4'(feed_record && int'(feed_job[`MCF_JOB_CHANNEL]) == channel) -
+            4'(result_record && int'(result_job[`MCF_JOB_CHANNEL]) == channel);
+      end
+    end
+  end
+
   // Aborts by cause and by the phase of the attempt
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_QUEUED = 3'd1;
@@ -127,66 +146,59 @@ module mcf_top_checker #(
     end
   end
 
-  cover_abort_disable_analysis :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ANALYSIS][CAUSE_DISABLE]);
-  cover_abort_disable_search :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_SEARCH][CAUSE_DISABLE]);
-  cover_abort_disable_odd_pass :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ODD_PASS][CAUSE_DISABLE]);
-  cover_abort_disable_gather :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_GATHER][CAUSE_DISABLE]);
-  cover_abort_disable_estimate :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ESTIMATE][CAUSE_DISABLE]);
-
-  cover_abort_resize_analysis :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ANALYSIS][CAUSE_RESIZE]);
-  cover_abort_resize_search :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_SEARCH][CAUSE_RESIZE]);
-  cover_abort_resize_odd_pass :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ODD_PASS][CAUSE_RESIZE]);
-  cover_abort_resize_gather :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_GATHER][CAUSE_RESIZE]);
-  cover_abort_resize_estimate :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ESTIMATE][CAUSE_RESIZE]);
-
-  cover_abort_mode_analysis :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ANALYSIS][CAUSE_MODE]);
-  cover_abort_mode_search :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_SEARCH][CAUSE_MODE]);
-  cover_abort_mode_odd_pass :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ODD_PASS][CAUSE_MODE]);
-  cover_abort_mode_gather :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_GATHER][CAUSE_MODE]);
-  cover_abort_mode_estimate :
-  cover property (@(posedge clk) disable iff (off) abort_seen[PHASE_ESTIMATE][CAUSE_MODE]);
-
-  // Record jobs of each channel between their first feed word and their last result
-  logic [3:0] jobs_in_fft[NUM_CHANNELS];
-
-  wire feed_record = feed_valid && feed_first && feed_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
-  wire result_record = result_valid && result_last &&
-      result_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
+  // Cover points sample registered flags, because a local net of a bound checker
+  // is sampled after the clock edge's updates in this simulator
+  logic [2:0] abort_hit[5];
+  logic       resize_hit;
+  logic       resize_large_hit;
 
   always_ff @(posedge clk) begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (!rst_n) begin
-        jobs_in_fft[channel] <= '0;
-      end else begin
-        jobs_in_fft[channel] <= jobs_in_fft[channel] +
-            4'(feed_record && int'(feed_job[`MCF_JOB_CHANNEL]) == channel) -
-            4'(result_record && int'(result_job[`MCF_JOB_CHANNEL]) == channel);
-      end
+    for (int phase = 0; phase < 5; phase++) begin
+      abort_hit[phase] <= abort_seen[phase];
     end
+    resize_hit <= apply_resize && jobs_in_fft[apply_channel] != '0;
+    resize_large_hit <= apply_resize && jobs_in_fft[apply_channel] != '0 &&
+        apply_old[`MCF_CFG_SIZE] == `MCF_SIZE_2048 && apply_new[`MCF_CFG_SIZE] == `MCF_SIZE_256;
   end
 
+  cover_abort_disable_analysis :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ANALYSIS][CAUSE_DISABLE]);
+  cover_abort_disable_search :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_SEARCH][CAUSE_DISABLE]);
+  cover_abort_disable_odd_pass :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ODD_PASS][CAUSE_DISABLE]);
+  cover_abort_disable_gather :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_GATHER][CAUSE_DISABLE]);
+  cover_abort_disable_estimate :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ESTIMATE][CAUSE_DISABLE]);
+
+  cover_abort_resize_analysis :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ANALYSIS][CAUSE_RESIZE]);
+  cover_abort_resize_search :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_SEARCH][CAUSE_RESIZE]);
+  cover_abort_resize_odd_pass :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ODD_PASS][CAUSE_RESIZE]);
+  cover_abort_resize_gather :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_GATHER][CAUSE_RESIZE]);
+  cover_abort_resize_estimate :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ESTIMATE][CAUSE_RESIZE]);
+
+  cover_abort_mode_analysis :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ANALYSIS][CAUSE_MODE]);
+  cover_abort_mode_search :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_SEARCH][CAUSE_MODE]);
+  cover_abort_mode_odd_pass :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ODD_PASS][CAUSE_MODE]);
+  cover_abort_mode_gather :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_GATHER][CAUSE_MODE]);
+  cover_abort_mode_estimate :
+  cover property (@(posedge clk) disable iff (off) abort_hit[PHASE_ESTIMATE][CAUSE_MODE]);
+
   cover_resize_job_in_fft :
-  cover property (@(posedge clk) disable iff (off)
-      apply_resize && jobs_in_fft[apply_channel] != '0);
+  cover property (@(posedge clk) disable iff (off) resize_hit);
 
   cover_resize_2048_to_256_job_in_fft :
-  cover property (@(posedge clk) disable iff (off)
-      apply_resize && jobs_in_fft[apply_channel] != '0 &&
-      apply_old[`MCF_CFG_SIZE] == `MCF_SIZE_2048 && apply_new[`MCF_CFG_SIZE] == `MCF_SIZE_256);
+  cover property (@(posedge clk) disable iff (off) resize_large_hit);
 
 endmodule
 
