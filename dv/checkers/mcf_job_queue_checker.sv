@@ -36,10 +36,12 @@ module mcf_job_queue_checker #(
   assert property (@(posedge clk) disable iff (off) push_valid |-> !queue_full[push_channel])
   else $error("push into a full queue");
 
+  pop_valid_head :
   assert property (@(posedge clk) disable iff (off) pop_valid |-> head_valid[pop_channel])
   else $error("pop of an empty head");
 
   // A popped head with entries behind it returns in the next cycle
+  refill_arrives :
   assert property (@(posedge clk) disable iff (off) refill_valid |=> head_valid[$past(
       refill_channel
   )])
@@ -77,23 +79,27 @@ module mcf_job_queue_checker #(
   end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_model
+    head_is_oldest :
     assert property (@(posedge clk) disable iff (off)
         head_valid[channel] |->
         model_count[channel] != '0 &&
         head_data[channel*WIDTH+:WIDTH] == model_entry[channel][model_head[channel]])
     else $error("head of queue %0d is not its oldest descriptor", channel);
 
+    count_matches_reference :
     assert property (@(posedge clk) disable iff (off)
         count[channel] == model_count[channel] && model_count[channel] <= 5'd16 &&
         queue_full[channel] == (model_count[channel] == 5'd16) &&
         queue_occupied[channel] == (model_count[channel] != '0))
     else $error("count or flags of queue %0d differ from the reference queue", channel);
 
+    missing_head_refilled :
     assert property (@(posedge clk) disable iff (off)
         !head_valid[channel] && model_count[channel] != '0 |->
         refill_valid && (refill_channel == channel))
     else $error("queue %0d has entries but no head and no refill", channel);
 
+    pointers_match_count :
     assert property (@(posedge clk) disable iff (off)
         write_pointer[channel] == 4'(read_pointer[channel] + count[channel]))
     else $error("pointers of queue %0d out of step with its count", channel);

@@ -60,6 +60,7 @@ module mcf_retention_owner_checker #(
   assert property (@(posedge clk) disable iff (off) grant_valid |-> grant_request_valid)
   else $error("grant without a request");
 
+  grant_of_free_buffer :
   assert property (@(posedge clk) disable iff (off) grant_valid |-> !retention_owned[grant_buffer])
   else $error("grant of an owned buffer");
 
@@ -81,6 +82,7 @@ module mcf_retention_owner_checker #(
 
   // A buffer leaves its owner only by a release or with the estimator idle
   for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_buffer
+    aborted_while_owned :
     assert property (@(posedge clk) disable iff (off)
         retention_aborted[buffer] |-> retention_owned[buffer])
     else $error("aborted flag on a buffer that nobody owns");
@@ -97,6 +99,7 @@ module mcf_retention_owner_checker #(
     wire [3:0] holder = owner[buffer];
     wire reserved = (buffer_state == STATE_RESERVED);
 
+    reservation_dropped_when_unusable :
     assert property (@(posedge clk) disable iff (off)
         reserved && (pilot_waiting[holder] || !channel_enable[holder] ||
         !channel_acquiring[holder] || (apply_valid && (apply_channel == holder))) |=>
@@ -105,6 +108,7 @@ module mcf_retention_owner_checker #(
     ))))
     else $error("buffer still reserved for a channel that can't use it");
 
+    freed_by_release_or_idle :
     assert property (@(posedge clk) disable iff (off)
         retention_owned[buffer] ##1 !retention_owned[buffer] |->
         $past(
@@ -145,25 +149,30 @@ module mcf_retention_owner_checker #(
   for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_twin
     wire [3:0] buffer_owner = retention_owner[buffer*4+:4];
 
+    owner_in_range :
     assert property (@(posedge clk) disable iff (off)
         retention_owned[buffer] |-> int'(buffer_owner) < NUM_CHANNELS)
     else $error("buffer owned by a channel out of range");
 
+    jobs_of_owner :
     assert property (@(posedge clk) disable iff (off)
         copy_flight[buffer] || analysis_flight[buffer] || pending[buffer] |->
         retention_owned[buffer] && (buffer_owner == job_channel[buffer]))
     else $error("job of buffer %0d without its owner", buffer);
 
+    one_job_per_buffer :
     assert property (@(posedge clk) disable iff (off)
         !(copy_flight[buffer] && analysis_flight[buffer]) &&
         !(pending[buffer] && (copy_flight[buffer] || analysis_flight[buffer])))
     else $error("two jobs of buffer %0d at once", buffer);
 
+    state_matches_jobs :
     assert property (@(posedge clk) disable iff (off)
         copy_flight[buffer] == (state[buffer] == STATE_COPY) &&
         analysis_flight[buffer] == (state[buffer] == STATE_RUNNING) && state[buffer] <= STATE_HOLD)
     else $error("buffer %0d state differs from its jobs", buffer);
 
+    reserved_owner_in_range :
     assert property (@(posedge clk) disable iff (off)
         state[buffer] == STATE_RESERVED |-> int'(owner[buffer]) < NUM_CHANNELS)
     else $error("buffer reserved for a channel out of range");
@@ -175,6 +184,7 @@ module mcf_retention_owner_checker #(
       holder_before <= owner[buffer];
     end
 
+    reservation_timeout :
     assert property (@(posedge clk) disable iff (off)
         state[buffer] == STATE_RESERVED && age[buffer] >= reserve_timeout |=>
         !(state[buffer] == STATE_RESERVED && owner[buffer] == holder_before))

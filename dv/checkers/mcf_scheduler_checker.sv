@@ -87,6 +87,7 @@ module mcf_scheduler_checker #(
   // Exclusive ownership
   for (genvar first = 0; first < NUM_RETENTION; first++) begin : g_owner_pair
     for (genvar second = first + 1; second < NUM_RETENTION; second++) begin : g_second
+      one_buffer_per_channel :
       assert property (@(posedge clk) disable iff (off)
           !(retention_owned[first] && retention_owned[second] &&
             (retention_owner[first*4+:4] == retention_owner[second*4+:4])))
@@ -101,12 +102,14 @@ module mcf_scheduler_checker #(
   end
 
   // Retention use only by the owner
+  retention_read_by_owner :
   assert property (@(posedge clk) disable iff (off)
       retention_read_valid |->
       retention_owned[retention_read_buffer] &&
       (retention_owner[retention_read_buffer*4+:4] == feeder_job[8:5]))
   else $error("retention buffer read by a non-owner");
 
+  copy_by_owner :
   assert property (@(posedge clk) disable iff (off)
       feed_first && !job_analysis && job_copy |->
       retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
@@ -170,6 +173,7 @@ module mcf_scheduler_checker #(
   end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_credit
+    credit_matches_reference :
     assert property (@(posedge clk) disable iff (off)
         credit_count[channel*8+:8] == credit_model[channel])
     else $error("credit count of channel %0d differs from the reference count", channel);
@@ -195,26 +199,31 @@ module mcf_scheduler_checker #(
       end
     end
 
+    buffer_kept_while_in_flight :
     assert property (@(posedge clk) disable iff (off)
         flight_jobs[buffer] != '0 |->
         retention_owned[buffer] && (retention_owner[buffer*4+:4] == flight_channel[buffer]))
     else $error("retention buffer %0d left its owner with a job in flight", buffer);
   end
 
+  analysis_by_owner :
   assert property (@(posedge clk) disable iff (off)
       feed_first && job_analysis |->
       retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
   else $error("analysis pass by a non-owner");
 
   // Credits and reorder space
+  dispatch_with_credit :
   assert property (@(posedge clk) disable iff (off)
       commit_record |-> credit_count[commit_channel*8+:8] != 8'd0)
   else $error("dispatch without a credit");
 
+  dispatch_with_reorder_room :
   assert property (@(posedge clk) disable iff (off)
       commit_record |-> reorder_free >= {2'd0, commit_half})
   else $error("reorder reservation beyond 4096 words");
 
+  reorder_count_bounded :
   assert property (@(posedge clk) disable iff (off) reorder_free <= 13'(REORDER_WORDS))
   else $error("reorder space count above 4096");
 
@@ -263,9 +272,11 @@ module mcf_scheduler_checker #(
     end
   end
 
+  record_never_lost :
   assert property (@(posedge clk) disable iff (off) !lost_error)
   else $error("record dispatched that was never posted");
 
+  record_in_order :
   assert property (@(posedge clk) disable iff (off) !order_error)
   else $error("record dispatched out of per-channel order");
 
@@ -306,6 +317,7 @@ module mcf_scheduler_checker #(
     end
   end
 
+  idle_bounded :
   assert property (@(posedge clk) disable iff (off) idle_count <= IDLE_BOUND)
   else $error("FFT idle while a job is eligible");
 
@@ -353,15 +365,19 @@ module mcf_scheduler_checker #(
     end
   end
 
+  feed_markers_on_words :
   assert property (@(posedge clk) disable iff (off) (feed_first || feed_last) |-> feed_valid)
   else $error("feed marker without a word");
 
+  feed_without_gaps :
   assert property (@(posedge clk) disable iff (off) feeding |-> feed_valid && !feed_first)
   else $error("feed gap or restart inside a job");
 
+  feed_starts_with_first :
   assert property (@(posedge clk) disable iff (off) feed_valid && !feeding |-> feed_first)
   else $error("feed word outside a job");
 
+  feed_length :
   assert property (@(posedge clk) disable iff (off)
       feed_valid |-> feed_last == (feed_count == job_half - 1'b1))
   else $error("job length is not N/2 words");
