@@ -417,3 +417,68 @@ async def test_reset_midtraffic(dut):
     assert [(field(job["job"], JOB, "channel"), field(job["job"], JOB, "symbol"))
             for job in fresh] == [(2, 0)]
     assert harness.credit(2) == 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
+async def test_size_pairs(dut):
+    """Every ordered pair of job sizes, and 256-point records right around an odd 2,048-point pass."""
+    harness = Harness(dut)
+    await harness.start()
+    dut.channel_acquiring.value = 1 << 1
+    for channel in range(3):
+        await harness.load_credit(channel, 40)
+
+    # A de Bruijn sequence of the four size codes holds every ordered pair once
+    sequence = [0, 0, 1, 0, 2, 0, 3, 1, 1, 2, 1, 3, 2, 2, 3, 3, 0]
+    posted = []
+    for size in sequence:
+        while (value(dut.queue_full) >> 0) & 1:
+            await RisingEdge(dut.clk)
+        posted.append(await harness.post(0, harness.now() + 40000, size=size, period=3000))
+    await harness.wait_jobs(len(sequence))
+    assert record_order(harness.jobs) == [(0, symbol) for symbol in posted]
+    assert [field(job["job"], JOB, "size") for job in harness.jobs] == sequence
+    for job in harness.jobs:
+        assert len(job["index"]) == 128 << field(job["job"], JOB, "size")
+
+    # Acquisition pilot of 2,048 points: copy, then its even analysis pass
+    await harness.post(1, harness.now() + 3000, size=3, kind=TYPE_ACQUISITION, period=3000)
+    await harness.wait_jobs(len(sequence) + 2)
+    copy, even = harness.jobs[-2:]
+    assert field(copy["job"], JOB, "copy") == 1 and field(copy["job"], JOB, "kind") == 0
+    assert field(even["job"], JOB, "kind") == 1 and field(even["job"], JOB, "pass") == 0
+    buffer = field(even["job"], JOB, "buffer")
+    for _ in range(2000):
+        if harness.done_events:
+            break
+        await RisingEdge(dut.clk)
+    assert harness.done_events == [(buffer, 0, 1)]
+
+    # The odd pass is requested while a 256-point record is fed, so it follows that record
+    count = len(harness.jobs)
+    await harness.post(2, harness.now() + 3000, size=0, period=3000)
+    while harness.current is None:
+        await RisingEdge(dut.clk)
+    await harness.cycles(8)
+    await harness.pulse(odd_request_valid=1, odd_request_buffer=buffer)
+
+    # A 256-point record posted while the odd pass is fed follows it
+    while len(harness.jobs) < count + 1 or harness.current is None:
+        await RisingEdge(dut.clk)
+    await harness.cycles(8)
+    await harness.post(2, harness.now() + 3000, size=0, period=3000)
+    await harness.wait_jobs(count + 3)
+    small, odd, following = harness.jobs[count:count + 3]
+    assert field(small["job"], JOB, "kind") == 0 and field(small["job"], JOB, "channel") == 2
+    assert field(odd["job"], JOB, "kind") == 1 and field(odd["job"], JOB, "pass") == 1
+    assert field(odd["job"], JOB, "size") == 3 and field(odd["job"], JOB, "buffer") == buffer
+    assert field(following["job"], JOB, "kind") == 0 and field(following["job"], JOB, "size") == 0
+    assert_back_to_back([small, odd, following])
+    for _ in range(2000):
+        if len(harness.done_events) == 2:
+            break
+        await RisingEdge(dut.clk)
+    assert harness.done_events[1] == (buffer, 1, 1)
+    await harness.pulse(buffer_release_valid=1, buffer_release_buffer=buffer)
+    await harness.cycles(3)
+    assert buffer not in harness.owned()
