@@ -287,3 +287,82 @@ in a four-entry queue for one sequential datapath with registered
 multiplies, which writes the NCO and RESULT 2 nine cycles later. The loop is
 the only writer of the derotator's estimate port, so a write-back, a loop
 update and a loss of lock can never meet there.
+
+Formal proofs
+-------------
+
+``make formal`` runs the three tasks of ``formal/scheduler.sby`` at three
+channels and two retention buffers. Every property is written twice: as an
+immediate assertion over explicit state in ``formal/mcf_scheduler_props.sv``
+for SymbiYosys, and as a concurrent assertion in a bound checker, which runs
+in every Verilator build of ``make test`` (unit testbenches and top level).
+The table pairs them. Checker labels are given without their generate scope.
+
+.. list-table:: Formal properties, their proofs and their simulation twins
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Twin in simulation
+   * - A channel owns at most one buffer, and every owner is a real channel
+     - ``ownership``, unbounded
+     - ``mcf_scheduler_checker``: ``one_buffer_per_channel``;
+       ``mcf_retention_owner_checker``: ``owner_in_range``,
+       ``reserved_owner_in_range``
+   * - A copy, a pending pass and a running pass of a buffer belong to its
+       owner, one at a time, and the buffer state matches them
+     - ``ownership``, unbounded
+     - ``mcf_retention_owner_checker``: ``jobs_of_owner``,
+       ``one_job_per_buffer``, ``state_matches_jobs``
+   * - A grant takes a buffer nobody owns, and an aborted buffer stays owned
+     - ``ownership``, unbounded
+     - ``mcf_retention_owner_checker``: ``grant_of_free_buffer``,
+       ``aborted_while_owned``
+   * - A buffer is freed only by its release or once the estimator let go
+     - ``ownership``, unbounded
+     - ``mcf_retention_owner_checker``: ``freed_by_release_or_idle``
+   * - A reservation ends in the cycle after its holder can't use it or has
+       waited ``reserve_timeout`` periods
+     - ``ownership``, unbounded
+     - ``mcf_retention_owner_checker``:
+       ``reservation_dropped_when_unusable``, ``reservation_timeout``
+   * - A job queue pops exactly the oldest descriptor pushed, so none is
+       lost, duplicated or reordered
+     - ``queue``, unbounded
+     - ``mcf_job_queue_checker``: ``head_is_oldest``, ``pop_valid_head``
+   * - Queue count, full and occupied flags and pointers agree, and a
+       missing head is refilled in the next cycle
+     - ``queue``, unbounded
+     - ``mcf_job_queue_checker``: ``count_matches_reference``,
+       ``pointers_match_count``, ``missing_head_refilled``,
+       ``refill_arrives``
+   * - Retention buffers are read, copied into and analysed only for their
+       owner, and stay owned while a job of theirs is in the FFT
+     - ``scheduler``, 30 cycles
+     - ``mcf_scheduler_checker``: ``retention_read_by_owner``,
+       ``copy_by_owner``, ``analysis_by_owner``,
+       ``buffer_kept_while_in_flight``
+   * - Every posted record is dispatched once, in per-channel order
+     - ``scheduler``, 30 cycles
+     - ``mcf_scheduler_checker``: ``record_never_lost``, ``record_in_order``
+   * - Bounded wait: the FFT idles at most LEVELS + 8 cycles while a job is
+       eligible
+     - ``scheduler``, 30 cycles
+     - ``mcf_scheduler_checker``: ``idle_bounded``
+   * - Credit counts equal a reference count of transfers, loads, adds and
+       dispatches, and a dispatch holds a credit and reorder room
+     - ``scheduler``, 30 cycles
+     - ``mcf_scheduler_checker``: ``credit_matches_reference``,
+       ``dispatch_with_credit``, ``dispatch_with_reorder_room``,
+       ``reorder_count_bounded``
+   * - A feed is one unbroken run of N/2 words with its markers
+     - ``scheduler``, 30 cycles
+     - ``mcf_scheduler_checker``: ``feed_markers_on_words``,
+       ``feed_without_gaps``, ``feed_starts_with_first``, ``feed_length``
+
+The ``ownership`` and ``queue`` tasks are proved by k-induction (induction
+lengths 8 and 3), so they hold at every depth. The ``ownership`` harness
+also asserts that its bookkeeping of jobs in flight matches the buffer
+states, and the ``queue`` harness that every queued entry sits in the RAM in
+order. These strengthen the induction; the RAM order has no twin of its own,
+because the pop checks every entry as it leaves.
