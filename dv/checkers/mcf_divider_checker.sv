@@ -93,8 +93,7 @@ module mcf_divider_checker #(
 
   // Zero denominator and saturation
   zero_denominator_flag :
-  assert property (@(posedge clk) disable iff (off)
-      m_valid |-> m_zero_denominator == expect_zero);
+  assert property (@(posedge clk) disable iff (off) m_valid |-> m_zero_denominator == expect_zero);
 
   zero_denominator_saturates :
   assert property (@(posedge clk) disable iff (off)

@@ -111,8 +111,7 @@ module mcf_fft_pipeline_checker (
       result_valid |-> result_last == (output_count == output_last_count));
 
   output_bit_reversed :
-  assert property (@(posedge clk) disable iff (off)
-      result_valid |-> result_index == reverse_bits(
+  assert property (@(posedge clk) disable iff (off) result_valid |-> result_index == reverse_bits(
       output_count, output_size
   ));
 

@@ -3,22 +3,22 @@ module mcf_job_queue_checker #(
     parameter NUM_CHANNELS = 16,
     parameter WIDTH        = 151
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    push_valid,
-    input logic [             3:0] push_channel,
-    input logic [       WIDTH-1:0] push_data,
-    input logic                    pop_valid,
-    input logic [             3:0] pop_channel,
-    input logic [NUM_CHANNELS-1:0] head_valid,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          push_valid,
+    input logic [                   3:0] push_channel,
+    input logic [             WIDTH-1:0] push_data,
+    input logic                          pop_valid,
+    input logic [                   3:0] pop_channel,
+    input logic [      NUM_CHANNELS-1:0] head_valid,
     input logic [NUM_CHANNELS*WIDTH-1:0] head_data,
-    input logic [NUM_CHANNELS-1:0] queue_occupied,
-    input logic [NUM_CHANNELS-1:0] queue_full,
-    input logic                    refill_valid,
-    input logic [             3:0] refill_channel,
-    input logic [             4:0] count         [NUM_CHANNELS],
-    input logic [             3:0] read_pointer  [NUM_CHANNELS],
-    input logic [             3:0] write_pointer [NUM_CHANNELS]
+    input logic [      NUM_CHANNELS-1:0] queue_occupied,
+    input logic [      NUM_CHANNELS-1:0] queue_full,
+    input logic                          refill_valid,
+    input logic [                   3:0] refill_channel,
+    input logic [                   4:0] count         [NUM_CHANNELS],
+    input logic [                   3:0] read_pointer  [NUM_CHANNELS],
+    input logic [                   3:0] write_pointer [NUM_CHANNELS]
 );
 
   // Assertions start with the first reset, because the simulator may see a
@@ -56,7 +56,7 @@ module mcf_job_queue_checker #(
 
   // Twins of the queue proof: a reference queue of every channel, so a pop takes
   // exactly the oldest descriptor pushed and never taken
-  logic [WIDTH-1:0] model_entry[NUM_CHANNELS][16];
+  logic [WIDTH-1:0] model_entry[NUM_CHANNELS] [16];
   logic [      3:0] model_head [NUM_CHANNELS];
   logic [      4:0] model_count[NUM_CHANNELS];
 

@@ -29,7 +29,7 @@ module mcf_search_lane_checker #(
     end
   end
 
-  wire off = !rst_n || !reset_seen;
+  wire                  off = !rst_n || !reset_seen;
 
   logic                 written_valid_reg;
   logic [ADDRESS_W-1:0] written_address_reg;

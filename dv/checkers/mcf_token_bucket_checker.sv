@@ -32,8 +32,7 @@ module mcf_token_bucket_checker (
       enable && !clamp && !fill |=> whole_reg <= $past(
       depth
   ));
-  assert property (@(posedge clk) disable iff (off)
-      enable && clamp && !fill |=> whole_reg <= $past(
+  assert property (@(posedge clk) disable iff (off) enable && clamp && !fill |=> whole_reg <= $past(
       load_depth
   ));
   assert property (@(posedge clk) disable iff (off) fill |=> whole_reg == $past(

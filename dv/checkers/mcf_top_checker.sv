@@ -74,8 +74,7 @@ module mcf_top_checker #(
   logic [3:0] jobs_in_fft[NUM_CHANNELS];
 
   wire feed_record = feed_valid && feed_first && feed_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
-  wire result_record = result_valid && result_last &&
-      result_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
+  wire result_record = result_valid && result_last && result_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
 
   always_ff @(posedge clk) begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -148,7 +147,7 @@ module mcf_top_checker #(
 
   // Cover points sample registered flags, because a local net of a bound checker
   // is sampled after the clock edge's updates in this simulator
-  logic [2:0] abort_hit[5];
+  logic [2:0] abort_hit        [5];
   logic       resize_hit;
   logic       resize_large_hit;
 
