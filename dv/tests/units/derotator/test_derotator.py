@@ -66,8 +66,9 @@ class Bench:
         Clock(self.dut.clk, 2, unit="ns").start()
         self.idle_inputs()
         self.dut.rst_n.value = 0
-        for _ in range(4):
-            await self.step(reset=True)
+        # The outputs hold their random initial state until the first reset edge
+        for index in range(4):
+            await self.step(reset=True, check=index > 0)
         self.started = True
 
     def idle_inputs(self):
@@ -120,9 +121,11 @@ class Bench:
         job_record["references"][expected["index"]] = reference
         self.observed_words += 1
 
-    async def step(self, feed=None, host=None, estimate=None, raise_channel=None, reset=False):
+    async def step(self, feed=None, host=None, estimate=None, raise_channel=None, reset=False,
+                   check=True):
         await FallingEdge(self.dut.clk)
-        self.check_output()
+        if check:
+            self.check_output()
         self.idle_inputs()
         dut = self.dut
         dut.rst_n.value = 0 if reset else 1

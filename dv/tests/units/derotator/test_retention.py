@@ -50,6 +50,7 @@ class RetentionBench:
         dut.result_job.value = self.random.getrandbits(129)
         dut.read_valid.value = 0
         dut.search_read_valid.value = 0
+        dut.estimate_read_valid.value = 0
 
     async def cycle(self, copy=None, result=None, read=None, search=None):
         """One cycle: copy=(job, index, data), result=(job, index, data), reads=(buffer, address)."""
