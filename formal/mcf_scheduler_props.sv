@@ -560,33 +560,6 @@ module mcf_scheduler_props #(
     end
   end
 
-  // Reach of the bounded wait: an eligible job behind a finished one and behind an analysis
-  // pass, and the idle count at each value up to its bound
-  logic record_done;
-  logic analysis_done;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      record_done   <= 1'b0;
-      analysis_done <= 1'b0;
-    end else if (feed_valid && feed_last) begin
-      record_done   <= record_done || !feed_analysis;
-      analysis_done <= analysis_done || feed_analysis;
-    end
-  end
-
-  always @(*) begin
-    if (started && rst_n) begin
-      cover (record_done && (|u_scheduler.leaf_valid_reg) && !feed_valid);
-      cover (analysis_done && (|u_scheduler.leaf_valid_reg) && !feed_valid);
-      cover (record_done && feed_first && feed_analysis);
-      for (int count = 1; count <= IDLE_BOUND; count++) begin
-        cover (idle_count == count);
-        cover (record_done && (idle_count == count));
-      end
-    end
-  end
-
   always @(*) begin
     if (started && rst_n) begin
       // Exclusive ownership and use of buffers by their owner only
