@@ -364,5 +364,19 @@ The ``ownership`` and ``queue`` tasks are proved by k-induction (induction
 lengths 8 and 3), so they hold at every depth. The ``ownership`` harness
 also asserts that its bookkeeping of jobs in flight matches the buffer
 states, and the ``queue`` harness that every queued entry sits in the RAM in
-order. These strengthen the induction; the RAM order has no twin of its own,
+order. These strengthen the induction. The RAM order has no twin of its own,
 because the pop checks every entry as it leaves.
+
+The ``scheduler`` task is a bounded model check of 30 cycles from reset
+(abc bmc3). At three channels and two buffers the EDF tree has five leaves
+and three levels, so the bound of the bounded wait is LEVELS + 8 = 11 idle
+cycles, and a violation needs 12 idle cycles in a row. The idle count first
+reaches 1 in cycle 5 (a cover run of the harness), so a stretch past the
+bound in front of the first records would show by cycle 17, inside the
+depth. A wait behind an analysis pass is not covered by the depth, though.
+At the proof's job lengths (8 to 64 words) no analysis pass starts by cycle
+23, and even with 2-word jobs (``MIN_HALF_WORDS = 2``) the first pass ends
+only in cycle 24, so 12 idle cycles after it would need a depth of at least
+36. For that case the bounded wait rests on its simulation twin. An
+unbounded proof of the bounded wait alone (k-induction over 16 cycles, and
+abc pdr) was tried and had not finished when this was written.
