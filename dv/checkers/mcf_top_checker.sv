@@ -70,11 +70,17 @@ module mcf_top_checker #(
   wire apply_mode = apply_valid && apply_new[`MCF_CFG_ENABLE] &&
       apply_new[`MCF_CFG_MODE] != apply_old[`MCF_CFG_MODE];
 
-  // Record jobs of each channel between their first feed word and their last result
+  // Record jobs of each channel between their first feed word and their last result, and
+  // the size of the channel's latest one
   logic [3:0] jobs_in_fft[NUM_CHANNELS];
+  logic [1:0] fed_size[NUM_CHANNELS];
+  logic resize_hit;
+  logic resize_large_hit;
 
   wire feed_record = feed_valid && feed_first && feed_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
   wire result_record = result_valid && result_last && result_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
+  wire [`MCF_CHANNEL_W-1:0] feed_channel = feed_job[`MCF_JOB_CHANNEL];
+  wire [1:0] feed_size = feed_job[`MCF_JOB_SIZE];
 
   always_ff @(posedge clk) begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -82,10 +88,21 @@ module mcf_top_checker #(
         jobs_in_fft[channel] <= '0;
       end else begin
         jobs_in_fft[channel] <= jobs_in_fft[channel] +
-            4'(feed_record && int'(feed_job[`MCF_JOB_CHANNEL]) == channel) -
+            4'(feed_record && int'(feed_channel) == channel) -
             4'(result_record && int'(result_job[`MCF_JOB_CHANNEL]) == channel);
       end
     end
+    if (feed_record) begin
+      fed_size[feed_channel] <= feed_size;
+    end
+  end
+
+  // A resized channel's first new job enters while its last old one is still in the FFT
+  always_ff @(posedge clk) begin
+    resize_hit <= feed_record && jobs_in_fft[feed_channel] != '0 &&
+        fed_size[feed_channel] != feed_size;
+    resize_large_hit <= feed_record && jobs_in_fft[feed_channel] != '0 &&
+        fed_size[feed_channel] == `MCF_SIZE_2048 && feed_size == `MCF_SIZE_256;
   end
 
   // Aborts by cause and by the phase of the attempt
@@ -147,17 +164,12 @@ module mcf_top_checker #(
 
   // Cover points sample registered flags, because a local net of a bound checker
   // is sampled after the clock edge's updates in this simulator
-  logic [2:0] abort_hit        [5];
-  logic       resize_hit;
-  logic       resize_large_hit;
+  logic [2:0] abort_hit[5];
 
   always_ff @(posedge clk) begin
     for (int phase = 0; phase < 5; phase++) begin
       abort_hit[phase] <= abort_seen[phase];
     end
-    resize_hit <= apply_resize && jobs_in_fft[apply_channel] != '0;
-    resize_large_hit <= apply_resize && jobs_in_fft[apply_channel] != '0 &&
-        apply_old[`MCF_CFG_SIZE] == `MCF_SIZE_2048 && apply_new[`MCF_CFG_SIZE] == `MCF_SIZE_256;
   end
 
   cover_abort_disable_analysis :
