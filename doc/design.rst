@@ -377,6 +377,8 @@ depth. A wait behind an analysis pass is not covered by the depth, though.
 At the proof's job lengths (8 to 64 words) no analysis pass starts by cycle
 23, and even with 2-word jobs (``MIN_HALF_WORDS = 2``) the first pass ends
 only in cycle 24, so 12 idle cycles after it would need a depth of at least
-36. For that case the bounded wait rests on its simulation twin. An
-unbounded proof of the bounded wait alone (k-induction over 16 cycles, and
-abc pdr) was tried and had not finished when this was written.
+36. For that case the bounded wait rests on its simulation twin. Unbounded
+proofs of the bounded wait alone were tried on a harness without the other
+properties: abc pdr did not converge in 12 minutes, and k-induction over 16
+cycles (smtbmc with yices) was still in its base case after 25 minutes, so
+neither is part of ``make formal``.
