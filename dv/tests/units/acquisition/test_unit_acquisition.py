@@ -15,7 +15,8 @@ def test_gather(seed):
     sources = cocotb_build.filelist("retention") + [RTL / "mcf_window_taps.v",
                                                     RTL / "mcf_acquisition_gather.v"]
     cocotb_build.run("acquisition_gather", "mcf_acquisition_gather_harness", sources, ["test_gather"],
-                     HERE, extra_sources=[HERE / "mcf_acquisition_gather_harness.v"], seed=seed)
+                     HERE, extra_sources=[HERE / "mcf_acquisition_gather_harness.v"],
+                     seed=seed)
 
 
 @pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
@@ -27,4 +28,5 @@ def test_acquisition(seed):
 
 @pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
 def test_top_smoke(seed):
-    cocotb_build.run("acquisition_top", "mcf_top", cocotb_build.filelist("mcf_top"), ["test_top_smoke"], HERE, seed=seed)
+    cocotb_build.run("acquisition_top", "mcf_top", cocotb_build.filelist("mcf_top"),
+                     ["test_top_smoke"], HERE, seed=seed)

@@ -421,7 +421,7 @@ async def test_reset_midtraffic(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_size_pairs(dut):
-    """Every ordered pair of job sizes, and 256-point records right around an odd 2,048-point pass."""
+    """Every ordered pair of job sizes, and 256-point records around an odd 2,048-point pass."""
     harness = Harness(dut)
     await harness.start()
     dut.channel_acquiring.value = 1 << 1

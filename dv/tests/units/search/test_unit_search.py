@@ -24,4 +24,5 @@ def test_magnitude_narrow(seed):
 @pytest.mark.parametrize("seed", cocotb_build.UNIT_SEEDS)
 def test_coarse_search(seed):
     cocotb_build.run("coarse_search", "mcf_search_harness", cocotb_build.filelist("search"),
-                     ["test_coarse_search"], HERE, extra_sources=[HERE / "mcf_search_harness.v"], seed=seed)
+                     ["test_coarse_search"], HERE, extra_sources=[HERE / "mcf_search_harness.v"],
+                     seed=seed)
