@@ -360,6 +360,12 @@ The table pairs them. Checker labels are given without their generate scope.
      - ``mcf_scheduler_checker``: ``feed_markers_on_words``,
        ``feed_without_gaps``, ``feed_starts_with_first``, ``feed_length``
 
+The twins check the same conditions at the full sizes, with one
+difference. The harness restarts its idle count after a CREDIT load of zero
+or a negative CREDIT_ADD, because such a write can take away the chosen
+record, and ``idle_bounded`` has no such exemption, so it is the stricter
+of the two.
+
 The ``ownership`` and ``queue`` tasks are proved by k-induction (induction
 lengths 8 and 3), so they hold at every depth. The ``ownership`` harness
 also asserts that its bookkeeping of jobs in flight matches the buffer
