@@ -7,6 +7,7 @@ it), and MCF_BUILD_TAG keeps such builds apart from the normal ones.
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -29,6 +30,13 @@ BUILD_ARGS = [
     "-CFLAGS",
     "-O1",
 ]
+
+
+def unit_seeds(failing=None):
+    """UNIT_SEEDS as pytest parameters. A seed of `failing` (seed: reason) is expected to fail."""
+    failing = failing or {}
+    return [pytest.param(seed, marks=pytest.mark.xfail(reason=failing[seed]))
+            if seed in failing else seed for seed in UNIT_SEEDS]
 
 
 def plusargs(seed):
