@@ -15,10 +15,17 @@ module mcf_scheduler_checker #(
     input logic [ NUM_CHANNELS*8-1:0] credit_count,
     input logic                       s_axis_credit_tvalid,
     input logic [                3:0] s_axis_credit_tdest,
+    input logic                       s_axis_credit_tready,
+    input logic [                7:0] s_axis_credit_tdata,
     input logic                       credit_load_valid,
     input logic [                3:0] credit_load_channel,
+    input logic [                7:0] credit_load_value,
     input logic                       credit_add_valid,
     input logic [                3:0] credit_add_channel,
+    input logic [                8:0] credit_add_value,
+    input logic                       result_valid,
+    input logic                       result_last,
+    input logic [              128:0] result_job,
     input logic                       memory_read_valid,
     input logic                       retention_read_valid,
     input logic [                1:0] retention_read_buffer,
@@ -32,6 +39,7 @@ module mcf_scheduler_checker #(
     input logic                       release_valid,
     input logic                       perf_busy,
     input logic                       perf_ready,
+    input logic                       credit_overflow_valid,
 
     // Internal state
     input logic                                       commit_record,
@@ -45,6 +53,18 @@ module mcf_scheduler_checker #(
     input logic [                   NUM_CHANNELS-1:0] head_valid,
     input logic [               NUM_CHANNELS*152-1:0] head_data
 );
+
+  // Assertions start with the first reset, because the simulator may see a
+  // clock edge before it with every flop at a random value
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire off = !rst_n || !reset_seen;
 
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LOOKAHEAD = 4;
@@ -67,12 +87,13 @@ module mcf_scheduler_checker #(
   // Exclusive ownership
   for (genvar first = 0; first < NUM_RETENTION; first++) begin : g_owner_pair
     for (genvar second = first + 1; second < NUM_RETENTION; second++) begin : g_second
-      assert property (@(posedge clk) disable iff (!rst_n)
+      one_buffer_per_channel :
+      assert property (@(posedge clk) disable iff (off)
           !(retention_owned[first] && retention_owned[second] &&
             (retention_owner[first*4+:4] == retention_owner[second*4+:4])))
       else $error("channel owns two retention buffers");
     end
-    assert property (@(posedge clk) disable iff (!rst_n) retention_owned[first] && $past(
+    assert property (@(posedge clk) disable iff (off) retention_owned[first] && $past(
         retention_owned[first]
     ) |-> $stable(
         retention_owner[first*4+:4]
@@ -81,13 +102,15 @@ module mcf_scheduler_checker #(
   end
 
   // Retention use only by the owner
-  assert property (@(posedge clk) disable iff (!rst_n)
+  retention_read_by_owner :
+  assert property (@(posedge clk) disable iff (off)
       retention_read_valid |->
       retention_owned[retention_read_buffer] &&
       (retention_owner[retention_read_buffer*4+:4] == feeder_job[8:5]))
   else $error("retention buffer read by a non-owner");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  copy_by_owner :
+  assert property (@(posedge clk) disable iff (off)
       feed_first && !job_analysis && job_copy |->
       retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
   else $error("retention copy by a non-owner");
@@ -116,22 +139,95 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !credit_error)
+  assert property (@(posedge clk) disable iff (off) !credit_error)
   else $error("credit count moved without a transfer, a host write or a start");
 
+  // Credit count against the reference count of the formal harness
+  logic [7:0] credit_model[NUM_CHANNELS];
+
+  function automatic logic [7:0] limited(input logic signed [11:0] total);
+    if (total < 0) limited = 8'd0;
+    else if (total > 255) limited = 8'd255;
+    else limited = total[7:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic signed [11:0] total;
+      total = 12'(signed'({1'b0, credit_model[channel]}));
+      if (credit_load_valid && (credit_load_channel == channel)) begin
+        total = 12'(signed'({1'b0, credit_load_value}));
+      end else begin
+        if (credit_add_valid && (credit_add_channel == channel)) begin
+          total = total + 12'(signed'(credit_add_value));
+        end
+        if (commit_record && (commit_channel == channel)) begin
+          total = total - 12'sd1;
+        end
+      end
+      if (s_axis_credit_tvalid && s_axis_credit_tready && (s_axis_credit_tdest == channel)) begin
+        total = total + 12'(signed'({1'b0, s_axis_credit_tdata}));
+      end
+      credit_model[channel] <= rst_n ? limited(total) : 8'd0;
+    end
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_credit
+    credit_matches_reference :
+    assert property (@(posedge clk) disable iff (off)
+        credit_count[channel*8+:8] == credit_model[channel])
+    else $error("credit count of channel %0d differs from the reference count", channel);
+  end
+
+  // A copy or analysis job's buffer stays with the job's channel until its last result
+  logic [1:0] flight_jobs   [NUM_RETENTION];
+  logic [3:0] flight_channel[NUM_RETENTION];
+
+  for (genvar buffer = 0; buffer < NUM_RETENTION; buffer++) begin : g_flight
+    wire fed = feed_valid && feed_first && (job_analysis || job_copy) && (job_buffer == buffer);
+    wire ended = result_valid && result_last && (result_job[0] || result_job[2]) &&
+        (result_job[4:3] == buffer);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flight_jobs[buffer] <= '0;
+      end else begin
+        flight_jobs[buffer] <= flight_jobs[buffer] + 2'(fed) - 2'(ended);
+      end
+      if (fed) begin
+        flight_channel[buffer] <= job_channel;
+      end
+    end
+
+    buffer_kept_while_in_flight :
+    assert property (@(posedge clk) disable iff (off)
+        flight_jobs[buffer] != '0 |->
+        retention_owned[buffer] && (retention_owner[buffer*4+:4] == flight_channel[buffer]))
+    else $error("retention buffer %0d left its owner with a job in flight", buffer);
+  end
+
+  analysis_by_owner :
+  assert property (@(posedge clk) disable iff (off)
+      feed_first && job_analysis |->
+      retention_owned[job_buffer] && (retention_owner[job_buffer*4+:4] == job_channel))
+  else $error("analysis pass by a non-owner");
+
   // Credits and reorder space
-  assert property (@(posedge clk) disable iff (!rst_n)
+  dispatch_with_credit :
+  assert property (@(posedge clk) disable iff (off)
       commit_record |-> credit_count[commit_channel*8+:8] != 8'd0)
   else $error("dispatch without a credit");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  dispatch_with_reorder_room :
+  assert property (@(posedge clk) disable iff (off)
       commit_record |-> reorder_free >= {2'd0, commit_half})
   else $error("reorder reservation beyond 4096 words");
 
-  assert property (@(posedge clk) disable iff (!rst_n) reorder_free <= 13'(REORDER_WORDS))
+  reorder_count_bounded :
+  assert property (@(posedge clk) disable iff (off) reorder_free <= 13'(REORDER_WORDS))
   else $error("reorder space count above 4096");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       symbol_valid |-> !queue_full[symbol_descriptor[3:0]])
   else $error("descriptor posted to a full queue");
 
@@ -176,10 +272,12 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !lost_error)
+  record_never_lost :
+  assert property (@(posedge clk) disable iff (off) !lost_error)
   else $error("record dispatched that was never posted");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !order_error)
+  record_in_order :
+  assert property (@(posedge clk) disable iff (off) !order_error)
   else $error("record dispatched out of per-channel order");
 
   // A record that arrived with credits keeps its own deadline
@@ -203,7 +301,7 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !key_error)
+  assert property (@(posedge clk) disable iff (off) !key_error)
   else $error("floor applied to a record outside the credit backlog");
 
   // Bounded wait: no idle FFT while a candidate is eligible
@@ -219,7 +317,8 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) idle_count <= IDLE_BOUND)
+  idle_bounded :
+  assert property (@(posedge clk) disable iff (off) idle_count <= IDLE_BOUND)
   else $error("FFT idle while a job is eligible");
 
   // Bounded wait: the strictly earliest eligible candidate waits at most one job
@@ -248,7 +347,7 @@ module mcf_scheduler_checker #(
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) wait_count[candidate] <= BLOCKING_BOUND)
+    assert property (@(posedge clk) disable iff (off) wait_count[candidate] <= BLOCKING_BOUND)
     else $error("earliest candidate waited past the blocking bound");
   end
 
@@ -266,20 +365,24 @@ module mcf_scheduler_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (feed_first || feed_last) |-> feed_valid)
+  feed_markers_on_words :
+  assert property (@(posedge clk) disable iff (off) (feed_first || feed_last) |-> feed_valid)
   else $error("feed marker without a word");
 
-  assert property (@(posedge clk) disable iff (!rst_n) feeding |-> feed_valid && !feed_first)
+  feed_without_gaps :
+  assert property (@(posedge clk) disable iff (off) feeding |-> feed_valid && !feed_first)
   else $error("feed gap or restart inside a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n) feed_valid && !feeding |-> feed_first)
+  feed_starts_with_first :
+  assert property (@(posedge clk) disable iff (off) feed_valid && !feeding |-> feed_first)
   else $error("feed word outside a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  feed_length :
+  assert property (@(posedge clk) disable iff (off)
       feed_valid |-> feed_last == (feed_count == job_half - 1'b1))
   else $error("job length is not N/2 words");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       feed_valid |-> feed_index == (feed_count[0] ? {1'b0, feed_count[10:1]} + (job_half >> 1) :
                                                     {1'b0, feed_count[10:1]}))
   else
@@ -287,17 +390,110 @@ module mcf_scheduler_checker #(
         "feed index out of half order: %0d count %0d half %0d", feed_index, feed_count, job_half
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) feeding |-> $stable(feed_job))
+  assert property (@(posedge clk) disable iff (off) feeding |-> $stable(feed_job))
   else $error("feed job changed inside a job");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(memory_read_valid && retention_read_valid))
+  assert property (@(posedge clk) disable iff (off) !(memory_read_valid && retention_read_valid))
   else $error("both feed sources read at once");
 
-  assert property (@(posedge clk) disable iff (!rst_n) perf_busy |-> perf_ready)
+  assert property (@(posedge clk) disable iff (off) perf_busy |-> perf_ready)
   else $error("busy without ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> $past(feed_valid))
+  assert property (@(posedge clk) disable iff (off) release_valid |-> $past(feed_valid))
   else $error("ring release away from a feed");
+
+  // Cover points sample registered flags, because a local net of a bound checker
+  // is sampled after the clock edge's updates in this simulator
+
+  // Credits at zero with a record waiting, host load and overflow
+  logic credit_zero_hit;
+
+  always_ff @(posedge clk) begin
+    credit_zero_hit <= 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (head_valid[channel] && credit_count[channel*8+:8] == 8'd0) begin
+        credit_zero_hit <= 1'b1;
+      end
+    end
+  end
+
+  cover_credit_zero :
+  cover property (@(posedge clk) disable iff (off) credit_zero_hit);
+  cover_credit_load :
+  cover property (@(posedge clk) disable iff (off) credit_load_valid);
+  cover_credit_overflow :
+  cover property (@(posedge clk) disable iff (off) credit_overflow_valid);
+
+  // Consecutive job sizes, and records right after and before an odd pass of 2,048 points
+  logic        previous_valid;
+  logic [ 1:0] previous_size;
+  logic        previous_odd;
+  logic        previous_last_cycle;
+  logic [15:0] size_pair_hit;
+  logic        small_after_odd_hit;
+  logic        odd_after_small_hit;
+
+  always_ff @(posedge clk) begin
+    size_pair_hit       <= '0;
+    small_after_odd_hit <= 1'b0;
+    odd_after_small_hit <= 1'b0;
+    if (!rst_n) begin
+      previous_valid      <= 1'b0;
+      previous_last_cycle <= 1'b0;
+    end else begin
+      previous_last_cycle <= feed_valid && feed_last;
+      if (feed_valid && feed_first) begin
+        previous_valid <= 1'b1;
+        previous_size  <= job_size;
+        previous_odd   <= job_analysis && feed_job[1];
+        if (previous_valid) begin
+          size_pair_hit[{previous_size, job_size}] <= 1'b1;
+          small_after_odd_hit <= previous_last_cycle && previous_odd && previous_size == 2'd3 &&
+              !job_analysis && job_size == 2'd0;
+          odd_after_small_hit <= previous_last_cycle && !previous_odd && previous_size == 2'd0 &&
+              job_analysis && feed_job[1] && job_size == 2'd3;
+        end
+      end
+    end
+  end
+
+  cover_sizes_256_then_256 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[0]);
+  cover_sizes_256_then_512 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[1]);
+  cover_sizes_256_then_1024 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[2]);
+  cover_sizes_256_then_2048 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[3]);
+  cover_sizes_512_then_256 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[4]);
+  cover_sizes_512_then_512 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[5]);
+  cover_sizes_512_then_1024 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[6]);
+  cover_sizes_512_then_2048 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[7]);
+  cover_sizes_1024_then_256 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[8]);
+  cover_sizes_1024_then_512 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[9]);
+  cover_sizes_1024_then_1024 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[10]);
+  cover_sizes_1024_then_2048 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[11]);
+  cover_sizes_2048_then_256 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[12]);
+  cover_sizes_2048_then_512 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[13]);
+  cover_sizes_2048_then_1024 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[14]);
+  cover_sizes_2048_then_2048 :
+  cover property (@(posedge clk) disable iff (off) size_pair_hit[15]);
+
+  cover_256_after_odd_2048 :
+  cover property (@(posedge clk) disable iff (off) small_after_odd_hit);
+  cover_odd_2048_after_256 :
+  cover property (@(posedge clk) disable iff (off) odd_after_small_hit);
 
 endmodule
 
@@ -327,6 +523,7 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .release_valid        (release_valid),
     .perf_busy            (perf_busy),
     .perf_ready           (perf_ready),
+    .credit_overflow_valid(credit_overflow_valid),
     .commit_record        (commit_record),
     .commit_channel       (commit_channel),
     .reorder_free         (reorder_free_reg),
@@ -337,10 +534,17 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .feeder_job           (u_feeder.job_reg),
     .s_axis_credit_tvalid (s_axis_credit_tvalid),
     .s_axis_credit_tdest  (s_axis_credit_tdest),
+    .s_axis_credit_tready (s_axis_credit_tready),
+    .s_axis_credit_tdata  (s_axis_credit_tdata),
     .credit_load_valid    (credit_load_valid),
     .credit_load_channel  (credit_load_channel),
+    .credit_load_value    (credit_load_value),
     .credit_add_valid     (credit_add_valid),
     .credit_add_channel   (credit_add_channel),
+    .credit_add_value     (credit_add_value),
+    .result_valid         (result_valid),
+    .result_last          (result_last),
+    .result_job           (result_job),
     .head_valid           (head_valid),
     .head_data            (head_data)
 );
