@@ -4,6 +4,7 @@ import pytest
 
 from top_groups import GROUPS, INITIAL_STATE_SEEDS, SEEDED_GROUP, SEEDED_MODULE, build_group, run_module, run_seeded
 
+
 @pytest.mark.parametrize("module", GROUPS["demodulator"])
 def test_top(module):
     run_module("demodulator", module)
