@@ -336,6 +336,67 @@ bin. So at Q = 2 the attempt fails as split only when both neighbors exceed
 3/4 of the peak, which takes two tones or strong interference within a
 spacing of each other.
 
+Split threshold for Hanning
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the Hanning window we set eta = 0.6 (SPLIT = 0x999A), so the odd pass
+runs for residuals beyond about 0.375. Three things fix the value. The
+figures come from the acquisition model in double precision with 16 pilots
+at least 7 bins apart, N = 256, D = 8 and 30 dB per pilot, 300 to 400 draws
+per residual.
+
+* Accuracy. The Q = 2 closed form is within about 10 % of the Q = 1
+  inverse at every residual and better near 0, so splitting more often
+  costs little accuracy. At Q = 1 the estimate loses only
+  within about 0.02 of +-1/2, where the table's end at 1/2 cuts the noise
+  on one side (see the table below). Every residual of 0.48 or more must
+  therefore split. Its noiseless ratio is 0.48 / 0.52 = 0.923, noise and
+  leakage of the other pilots moved it by at most 0.04 in the draws and by
+  less than 0.08 by the bound above, so eta must stay below 0.84.
+* Detection. DETECT is applied at the final Q, so a pilot that stays at
+  Q = 1 must clear it there, and its peak-to-mean ratio falls as the
+  residual grows. With the ratio moved down by 0.08, eta = 0.6 keeps
+  residuals up to 0.41 at Q = 1, where the peak-to-mean ratio was 3.7 on
+  average and never under 3.2. That clears a DETECT of 3, the low end of
+  the range given above. With eta = 0.75, residuals up to 0.46 stay at
+  Q = 1, and their ratio went down to 2.95.
+* Cost. A split attempt takes one more N/2-cycle analysis pass and holds
+  its buffer that much longer. With residuals spread evenly, a share of
+  1 - 2 eta / (1 + eta) of the attempts split, which is 25 % at eta = 0.6
+  and 33 % at eta = 0.5.
+
+A DETECT of 4 would need eta near 0.35 by the same argument, and almost
+half of the attempts would split, so we keep eta = 0.6 with DETECT at most 3
+instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Residual
+     - Q = 1 RMS (spacings)
+     - Q = 2 RMS (spacings)
+     - Q = 1 peak-to-mean, mean and lowest
+   * - 0.40
+     - 0.0048
+     - 0.0048
+     - 3.78, 3.21
+   * - 0.44
+     - 0.0045
+     - 0.0045
+     - 3.5, 3.1
+   * - 0.48
+     - 0.0046
+     - 0.0051
+     - 3.25, 2.86
+   * - 0.49
+     - 0.0057
+     - 0.0051
+     - 3.2, 2.8
+   * - 0.50
+     - 0.0098
+     - 0.0050
+     - 3.13, 2.66
+
 Final offset
 ------------
 

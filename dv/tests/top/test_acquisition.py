@@ -30,6 +30,8 @@ DETECT = 0x0200
 NO_SPLIT = 0xFFFF
 # 0.75 sends residuals beyond about 0.43 to the doubled grid
 SPLIT = 0xC000
+# The Hanning setting of doc/acquisition.rst, residuals beyond 0.375
+HANNING_SPLIT = 0x999A
 
 # A decision of the model closer than this (relative) to its threshold or to the runner-up may
 # go either way in the block, because the FFT and the magnitudes carry rounding.
@@ -40,6 +42,8 @@ SIDE_TOLERANCE = 2e-3
 DELTA_TOLERANCE = 4e-3
 RMS_RATIO_LIMIT = 1.10
 HIT_RATE_LIMIT = 0.99
+# Attempts excused as near ties may be at most this share of the attempts behind a figure
+NEAR_TIE_LIMIT = 0.01
 
 ACQ_COUNTERS = (mm.ACQ_SKIPPED, mm.ACQ_SUCCESS, mm.ACQ_NO_PILOT, mm.ACQ_SPLIT, mm.ACQ_ABORTED)
 COUNTER_NAMES = {
@@ -104,6 +108,7 @@ class Trial:
     result: int = 0
     symbol: object = None
     records_before: int = 0
+    excused: bool = False
 
     @property
     def success(self):
@@ -267,8 +272,9 @@ class AcquisitionBench:
         await self.back_to_host(channel)
         return trial
 
-    def near_tie(self, text, margin, tolerance):
+    def near_tie(self, trial, text, margin, tolerance):
         if margin < tolerance:
+            trial.excused = True
             self.near_ties.append(text)
         else:
             self.fault(text)
@@ -290,7 +296,7 @@ class AcquisitionBench:
             if trial.success:
                 fields = trial.fields
                 outcome = f"wrote back Q {fields.q} d* {fields.shift} delta {fields.delta:+.4f}"
-            self.near_tie(f"{tag}: block {outcome}, model {model.outcome} (margin {margin:.1e})", margin, DECISION_TOLERANCE)
+            self.near_tie(trial, f"{tag}: block {outcome}, model {model.outcome} (margin {margin:.1e})", margin, DECISION_TOLERANCE)
             return
         if not trial.success:
             if (trial.word, trial.result) != self.last_results[trial.channel]:
@@ -306,13 +312,13 @@ class AcquisitionBench:
             self.fault(f"{tag}: RESULT 0 {trial.word:#010x} and RESULT 1 {trial.result:#010x} disagree on delta")
         if (fields.q, fields.shift) != (model.q, model.shift):
             text = f"{tag}: block Q {fields.q} d* {fields.shift}, model Q {model.q} d* {model.shift} (margin {margin:.1e})"
-            self.near_tie(text, margin, DECISION_TOLERANCE)
+            self.near_tie(trial, text, margin, DECISION_TOLERANCE)
             return
         difference = fixed / 2**am.FRACTION_BITS - model.delta
         if abs(difference) > DELTA_TOLERANCE:
             text = f"{tag}: delta {fixed / 2**am.FRACTION_BITS:+.5f}, model {model.delta:+.5f} (Q {model.q})"
             side = model.fine.side_margin if model.fine is not None else np.inf
-            self.near_tie(text, side, SIDE_TOLERANCE)
+            self.near_tie(trial, text, side, SIDE_TOLERANCE)
 
     async def check_counters(self, channels=None):
         for channel in channels if channels is not None else self.acquisition:
@@ -344,12 +350,16 @@ class AcquisitionBench:
         block_hits = sum(1 for t in trials if t.success and abs(t.block_error()) < 0.5)
         model_hits = sum(1 for t in trials if t.model.outcome == am.SUCCESS and abs(t.model_error()) < 0.5)
         doubled = sum(1 for t in trials if t.success and t.fields.q == 2)
+        model_doubled = sum(1 for t in trials if t.model.outcome == am.SUCCESS and t.model.q == 2)
+        excused = sum(1 for t in trials if t.excused)
         self.env.log.info(
             f"{label}: {len(trials)} trials, block RMS {block_rms:.5f}, model RMS {model_rms:.5f} spacings "
             f"(ratio {block_rms / model_rms:.3f}, block to model RMS {difference:.1e} largest {largest:.1e}) "
             f"over {len(both)}, integer right {block_hits}/{len(trials)} (model {model_hits}), "
-            f"Q = 2 in {doubled}, near ties {len(self.near_ties)}"
+            f"Q = 2 in {doubled} (model {model_doubled}), near ties {excused}/{len(trials)}"
         )
+        if excused > NEAR_TIE_LIMIT * len(trials):
+            self.fault(f"{label}: {excused} of {len(trials)} attempts excused as near ties, over {NEAR_TIE_LIMIT:.0%}")
         return block_rms, model_rms, block_hits, len(trials)
 
     def require_accuracy(self, label, trials=None):
@@ -431,6 +441,13 @@ def near_half(rng):
 async def accuracy_hanning_single(dut):
     """Hanning at 30 dB over the whole range, split test off: 500 attempts at Q = 1."""
     await accuracy_run(dut, 101, "Hanning, Q = 1, N = 256", 0, 1, NO_SPLIT, whole_range, 500)
+
+
+@cocotb.test(**watchdog(1_600_000))
+async def accuracy_hanning_split(dut):
+    """The accuracy target as the block is used: Hanning at 30 dB over the whole range, split test
+    at the Hanning setting, and the odd pass wherever the block's own split test asks for it."""
+    await accuracy_run(dut, 105, "Hanning, split at 0.6, N = 256", 0, 1, HANNING_SPLIT, whole_range, 500)
 
 
 @cocotb.test(**watchdog(400_000))
