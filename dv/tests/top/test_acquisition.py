@@ -8,15 +8,23 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env import (
+    CH_COMMIT,
+    CH_CONFIG,
+    CH_EVENT,
     CH_NCO_CURRENT,
+    CH_STATUS,
     EVENT_ACQ_DONE,
     EVENT_ACQ_FAILED,
     REG_PERF_BUSY,
+    STATUS_CHECKING,
+    STATUS_DRAINING,
+    STATUS_PENDING,
     ChannelSetup,
     TopEnv,
     channel_base,
     cycle_now,
     data_symbol,
+    status_reason,
     to_samples,
     watchdog,
 )
@@ -240,7 +248,10 @@ class AcquisitionBench:
         if last is not None and last.success:
             # The NCO takes the block's own word, right or wrong
             expected = (last.frequency + last.word) % am.WORD_MODULUS
-            env.model.channels[channel].host_frequency(expected)
+            if env.scoreboard.mode.get(channel) == "auto":
+                env.scoreboard.note_frequency(channel, expected)
+            else:
+                env.model.channels[channel].host_frequency(expected)
         setup.mode = 0
         await env.commit_config(channel, setup)
         points = mm.size_points(setup.size)
@@ -261,6 +272,12 @@ class AcquisitionBench:
             next_frequency = int(self.rng(channel).integers(0, 2**32))
         await env.set_frequency(channel, next_frequency)
         self.frequency[channel] = next_frequency
+
+    async def set_next_frequency(self, channel):
+        """A new host word, pending for the channel's next record job."""
+        frequency = int(self.rng(channel).integers(0, 2**32))
+        await self.env.set_frequency(channel, frequency)
+        self.frequency[channel] = frequency
 
     async def run_attempt(self, channel, offset, samples=None, snr_db=SNR_DB):
         """One whole attempt from a host-tuned channel and back."""
@@ -821,6 +838,342 @@ async def abort_during_analysis(dut):
         bench.fault(f"channel {disabled}: NCO_CURRENT {current:#010x}, its own word {bench.frequency[disabled]:#010x}")
     for channel in (2, 3, queued, resized):
         await bench.back_to_host(channel)
+    await bench.finish()
+
+
+# Aborts swept over the phases of an attempt
+SWEEP_POINTS = 40
+SWEEP_RATE = 12288
+SWEEP_MARGIN = 64
+CALIBRATIONS = 2
+ACQ_EVENTS = EVENT_ACQ_DONE | EVENT_ACQ_FAILED
+# A commit applied at a start mark may lose to a write-back up to 8 cycles after the mark
+ORDER_FREE = 8
+
+
+@dataclass
+class EventProbe:
+    """EVENT reads of one channel, each as (issue cycle, return cycle, ACQ bits), from the pilot's
+    last beat until the attempt ends or until 64 cycles after the abort."""
+
+    reads: list
+    abort_cycle: int = None
+
+    def ending(self):
+        """(earliest, latest) cycle of the attempt's end, or None if no read saw it."""
+        for index, (issued, returned, bits) in enumerate(self.reads):
+            if bits:
+                earliest = self.reads[index - 1][0] if index else issued - 10**6
+                return earliest, returned
+        return None
+
+
+async def probe_events(env, channel, probe):
+    address = channel_base(channel) + CH_EVENT
+    while probe.abort_cycle is None or cycle_now() <= probe.abort_cycle + SWEEP_MARGIN:
+        issued = cycle_now()
+        bits = (await env.read(address)) & ACQ_EVENTS
+        probe.reads.append((issued, cycle_now(), bits))
+        if bits:
+            return
+
+
+async def wait_applied(env, channel, symbol):
+    """Wait for the symbol's start mark and for STATUS.PENDING to clear after it."""
+    while symbol.start_cycle is None:
+        await ClockCycles(env.dut.clk, 8)
+    while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_PENDING:
+        await ClockCycles(env.dut.clk, 8)
+
+
+async def wait_last_beat(env, symbol):
+    while symbol.last_cycle is None:
+        await ClockCycles(env.dut.clk, 4)
+    return symbol.last_cycle
+
+
+class AbortSweep:
+    """One channel whose attempts are aborted in one way, at offsets swept after the pilot's
+    last beat; each abort is followed by a whole attempt that must succeed."""
+
+    def __init__(self, bench, channel, kind, positions):
+        self.bench = bench
+        self.env = bench.env
+        self.channel = channel
+        self.kind = kind
+        self.positions = positions
+        self.landed = []
+
+    def base_setup(self):
+        return ChannelSetup(
+            size=0,
+            order=1,
+            rate=SWEEP_RATE,
+            depth=128,
+            acq_pilots=list(self.positions),
+            acq_range=RANGE,
+            detect_threshold=DETECT,
+            split_threshold=HANNING_SPLIT,
+        )
+
+    async def calibrate(self):
+        """Whole attempts on split pilots; returns the longest time from the pilot's last beat to
+        its ACQ event, as far as EVENT reads show it."""
+        bench = self.bench
+        channel = self.channel
+        longest = 0
+        for _ in range(CALIBRATIONS):
+            offset = near_half(bench.rng(channel))
+            await bench.arm(channel)
+            trial = bench.queue_pilot(channel, bench.pilot(channel, offset), offset)
+            last = await wait_last_beat(self.env, trial.symbol)
+            probe = EventProbe([])
+            await probe_events(self.env, channel, probe)
+            longest = max(longest, probe.ending()[1] - last)
+            await bench.collect(trial, 40000)
+            await bench.back_to_host(channel)
+        return longest
+
+    async def run(self, offsets):
+        for offset in offsets:
+            await self.point(offset)
+
+    async def point(self, offset):
+        bench = self.bench
+        env = self.env
+        channel = self.channel
+        rng = bench.rng(channel)
+        base = channel_base(channel)
+        dut = env.dut
+
+        residual = near_half(rng)
+        await bench.arm(channel)
+        trial = bench.queue_pilot(channel, bench.pilot(channel, residual), residual)
+        await wait_applied(env, channel, trial.symbol)
+
+        # Prepare the abort while the pilot arrives
+        if self.kind == "disable":
+            new_setup = ChannelSetup(enable=False)
+            await env.write(base + CH_CONFIG, 0)
+        elif self.kind == "mode":
+            new_setup = bench.setups[channel]
+            new_setup.mode = 0
+            await env.commit_config(channel, new_setup)
+        else:
+            new_setup = self.base_setup()
+            new_setup.size = 1
+            new_setup.mode = 1
+            await env.configure(channel, new_setup)
+
+        last = await wait_last_beat(env, trial.symbol)
+        aborted_before = await env.counter(channel, mm.ACQ_ABORTED)
+        probe = EventProbe([])
+        poller = cocotb.start_soon(probe_events(env, channel, probe))
+        if self.kind == "disable":
+            await wait_cycle(dut, last + offset - 2)
+            await env.write(base + CH_COMMIT, 1)
+            probe.abort_cycle = cycle_now()
+        else:
+            await wait_cycle(dut, last + offset - 1)
+            points = mm.size_points(new_setup.size)
+            mark = env.source.send_symbol(channel, data_symbol(rng, points, peak=15000), mm.TYPE_TRACKING)
+            while mark.start_cycle is None:
+                await ClockCycles(dut.clk, 1)
+            probe.abort_cycle = mark.start_cycle
+        await poller
+        landed = probe.abort_cycle - last
+        tag = f"channel {channel} {self.kind} {landed} cycles after the pilot"
+        state = bench.acquisition[channel]
+
+        # The attempt ends before the abort (or within the cycles in which the order is free),
+        # loses to it, or had not started: the pilot's job may start after the abort as long as
+        # its record has not begun to leave
+        ending = probe.ending()
+        event = await env.wait_event(channel, ACQ_EVENTS, 64 if ending is not None else 3000)
+        if not await env.wait_records(channel, trial.records_before + 1, 20000):
+            bench.fault(f"{tag}: record of the pilot missing")
+            return
+        pilot_record = env.scoreboard.records[channel][trial.records_before]
+        aborted = await env.counter(channel, mm.ACQ_ABORTED) - aborted_before
+        slack = 0 if self.kind == "disable" else ORDER_FREE
+        if ending is not None and ending[0] <= probe.abort_cycle + slack:
+            outcome = "ended"
+        elif aborted:
+            outcome = "aborted"
+        elif probe.abort_cycle < pilot_record.first_cycle:
+            outcome = "before"
+        else:
+            outcome = "aborted"
+            bench.fault(f"{tag}: ACQ_ABORTED did not count, and the pilot's record left at {pilot_record.first_cycle - last}")
+        if ending is not None and outcome != "ended":
+            bench.fault(f"{tag}: attempt ended between cycles {ending[0] - last} and {ending[1] - last}, after the abort")
+        if aborted and outcome != "aborted":
+            bench.fault(f"{tag}: ACQ_ABORTED counted for an attempt that {outcome} the abort")
+        self.landed.append((landed, outcome))
+        counts = [await env.counter(channel, index) for index in ACQ_COUNTERS]
+        env.log.info(f"{tag}: {outcome}, pilot record at {pilot_record.first_cycle - last}, "
+                     f"ACQ counters {dict(zip(COUNTER_NAMES.values(), counts))}")
+
+        applied = False
+        if outcome == "before" and self.kind == "resize":
+            # The commit leaves an acquiring channel acquiring, so the attempt runs to its end
+            if not event:
+                event = await env.wait_event(channel, ACQ_EVENTS, 40000)
+            state.attempt = False
+            state.apply(True, new_setup.mode)
+            state.attempt = True
+            applied = True
+            outcome = "ended"
+        elif outcome == "before":
+            state.attempt = False
+        if outcome != "ended" and event:
+            bench.fault(f"{tag}: ACQ event {event:#x} after the abort")
+
+        trial.event = event
+        trial.word, trial.result = await env.results(channel)
+        if outcome == "ended":
+            await self.finish_attempt(trial)
+        elif (trial.word, trial.result) != bench.last_results[channel]:
+            bench.fault(f"{tag}: RESULT 0/1 changed to {trial.word:#010x}/{trial.result:#010x}")
+
+        if self.kind == "disable":
+            reason = await self.commit_done(channel)
+            model_reason = env.model.commit(channel, new_setup.config(), cycle_now())
+            if reason or model_reason:
+                bench.fault(f"{tag}: disable rejected ({reason}, model {model_reason})")
+            state.apply(False, 1)
+            if outcome != "ended":
+                current = await env.read(base + CH_NCO_CURRENT)
+                if current != bench.frequency[channel]:
+                    bench.fault(f"{tag}: NCO_CURRENT {current:#010x}, its own word {bench.frequency[channel]:#010x}")
+            await self.expect_state(tag, am.STATE_HOST)
+            await self.reenable()
+            await bench.run_attempt(channel, whole_range(rng))
+            return
+
+        if not applied:
+            state.apply(True, new_setup.mode)
+        bench.setups[channel] = new_setup
+        if not await env.wait_records(channel, trial.records_before + 2, 20000):
+            bench.fault(f"{tag}: record of the mark missing")
+        if self.kind == "mode":
+            await self.expect_state(tag, am.STATE_HOST)
+            await bench.set_next_frequency(channel)
+            await bench.run_attempt(channel, whole_range(rng))
+            return
+
+        # Resized: an acquiring channel starts a new attempt at 512 points with its next pilot,
+        # and MODE = 0 with the size back at 256 is applied at the filler pilot
+        expected = am.STATE_TRACKING if outcome == "ended" and trial.success else am.STATE_ACQUIRING
+        await self.expect_state(tag, expected)
+        if expected == am.STATE_ACQUIRING:
+            again = whole_range(rng)
+            retry = bench.queue_pilot(channel, bench.pilot(channel, again), again)
+            await bench.collect(retry, 40000)
+            bench.require_close([retry], 0.1)
+        bench.setups[channel] = self.base_setup()
+        await bench.back_to_host(channel)
+
+    async def finish_attempt(self, trial):
+        """Check an attempt that ended on its own, as collect() does."""
+        bench = self.bench
+        channel = trial.channel
+        bench.acquisition[channel].finish(trial.model)
+        bench.check(trial)
+        bench.trials.append(trial)
+        if trial.success:
+            bench.last_results[channel] = (trial.word, trial.result)
+            self.env.scoreboard.note_frequency(channel, trial.frequency + trial.word)
+
+    async def commit_done(self, channel):
+        for _ in range(400):
+            status = await self.env.read(channel_base(channel) + CH_STATUS)
+            if not status & STATUS_CHECKING:
+                return status_reason(status)
+        return -1
+
+    async def expect_state(self, tag, expected):
+        seen = await self.env.channel_state(self.channel)
+        if seen != expected:
+            self.bench.fault(f"{tag}: STATUS.STATE {seen}, expected {expected}")
+
+    async def reenable(self):
+        """Enable the channel again once its pilot's record has left, host-tuned with a new word."""
+        env = self.env
+        channel = self.channel
+        while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_DRAINING:
+            await ClockCycles(env.dut.clk, 32)
+        setup = self.base_setup()
+        await env.configure(channel, setup)
+        self.bench.setups[channel] = setup
+        self.bench.acquisition[channel].apply(True, 0)
+        await self.bench.set_next_frequency(channel)
+
+
+@cocotb.test(**watchdog(2_500_000))
+async def abort_sweep(dut):
+    """Disable, resize and MODE = 0 aborts of split attempts at offsets that sweep from the
+    pilot's last beat to past the attempt's end, so every phase of an attempt is hit (the
+    coverage build shows which). Each abort writes nothing back and counts ACQ_ABORTED, and the
+    channel's next attempt succeeds. Another channel acquires and another sends records all
+    along, and both must match the model."""
+    env = TopEnv(dut, seed=171)
+    bench = AcquisitionBench(env, 171)
+    rng = bench.rng(99)
+    await env.start()
+    kinds = {0: "disable", 1: "resize", 2: "mode"}
+    steady, records = 3, 4
+    sweeps = {}
+    for channel, kind in kinds.items():
+        # Positions below 256 serve both sizes of the resized channel
+        sweep = AbortSweep(bench, channel, kind, pilot_positions(bench.rng(channel), 256, 16, spacing(256, 1)))
+        await bench.add_channel(channel, sweep.base_setup(), mode="auto")
+        sweeps[channel] = sweep
+    steady_setup = small_setup(bench.rng(steady), rate=SWEEP_RATE)
+    steady_setup.split_threshold = HANNING_SPLIT
+    await bench.add_channel(steady, steady_setup)
+    await env.configure(records, ChannelSetup(size=0, order=2, rate=4096, depth=128), credits=8)
+    await env.set_frequency(records, int(rng.integers(0, 2**32)))
+
+    running = True
+
+    async def record_traffic():
+        while running:
+            if env.source.pending(records) < 128:
+                env.source.send_symbol(records, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
+            await ClockCycles(dut.clk, 512)
+
+    async def steady_attempts():
+        count = 0
+        while running:
+            offset = whole_range(bench.rng(steady))
+            trial = await bench.run_attempt(steady, offset)
+            bench.require_close([trial], 0.1)
+            count += 1
+        return count
+
+    traffic = cocotb.start_soon(record_traffic())
+    steady_task = cocotb.start_soon(steady_attempts())
+    spans = [await sweep.calibrate() for sweep in sweeps.values()]
+    reach = max(spans) + SWEEP_MARGIN
+    env.log.info(f"attempt ends {spans} cycles after the pilot's last beat at the latest; sweep to {reach}")
+    tasks = []
+    for index, sweep in enumerate(sweeps.values()):
+        offsets = [int((point + index / len(sweeps)) * reach / SWEEP_POINTS) for point in range(SWEEP_POINTS)]
+        tasks.append(cocotb.start_soon(sweep.run(offsets)))
+    for task in tasks:
+        await task
+    running = False
+    await traffic
+    steady_count = await steady_task
+    if not await env.drain(timeout_cycles=40000):
+        bench.fault("records missing at the end")
+    for channel, sweep in sweeps.items():
+        env.log.info(f"channel {channel} {sweep.kind}: aborts landed at {sorted(sweep.landed)} cycles after the pilot")
+        if sum(1 for _, outcome in sweep.landed if outcome == "aborted") < SWEEP_POINTS // 2:
+            bench.fault(f"testbench: fewer than half of the {sweep.kind} aborts hit a running attempt")
+    env.log.info(f"channel {steady}: {steady_count} attempts beside the sweep, channel {records}: "
+                 f"{len(env.scoreboard.records[records])} records")
     await bench.finish()
 
 
