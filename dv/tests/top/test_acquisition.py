@@ -842,7 +842,7 @@ async def abort_during_analysis(dut):
 
 
 # Aborts swept over the phases of an attempt
-SWEEP_POINTS = 40
+SWEEP_POINTS = 80
 SWEEP_RATE = 12288
 SWEEP_MARGIN = 64
 CALIBRATIONS = 2
@@ -1136,11 +1136,12 @@ async def abort_sweep(dut):
     await env.set_frequency(records, int(rng.integers(0, 2**32)))
 
     running = True
+    sent = []
 
     async def record_traffic():
         while running:
             if env.source.pending(records) < 128:
-                env.source.send_symbol(records, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
+                sent.append(env.source.send_symbol(records, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000)))))
             await ClockCycles(dut.clk, 512)
 
     async def steady_attempts():
@@ -1166,6 +1167,8 @@ async def abort_sweep(dut):
     running = False
     await traffic
     steady_count = await steady_task
+    # The source's queue empties one beat before the last beat is taken
+    await wait_last_beat(env, sent[-1])
     if not await env.drain(timeout_cycles=40000):
         bench.fault("records missing at the end")
     for channel, sweep in sweeps.items():
