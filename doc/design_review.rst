@@ -295,3 +295,76 @@ N = 256 and 30 dB.
      - The specification states the stable region, 2 KP + KI < 2 with
        KI > 0. The block does not check the gains.
      - Rule in the specification.
+
+Findings in the landed acquisition and tracking units
+-----------------------------------------------------
+
+A later reading of the acquisition, estimator and tracking RTL and of their
+top-level tests found the cases below. The gather rework changed the
+microarchitecture of one unit, and its own hazard is listed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MODE = 0 applied to a tracking channel while an estimate with the
+       apply's generation and the old epoch reached the loop in the apply's
+       cycle or the next. The derotator shows the epoch raise two cycles
+       late, so the estimate was dropped as not tracking, without a
+       STALE_EPOCH count.
+     - Low
+     - The loop forms the apply's epoch raise itself and counts it from the
+       apply's cycle.
+     - ``units/tracking`` test_loop_order (offsets -2 to +12).
+   * - An estimate accepted on arrival met a write-back, a change to
+       host-tuned mode or a disable within the next ten cycles. It still
+       wrote RESULT 2 or counted LOCK_LOSS but no longer wrote the NCO, so
+       the registers and the pending frequency disagreed.
+     - Medium
+     - One decision per estimate, against the generation, epoch and state
+       of its decision cycle. Every effect follows that decision, and the
+       specification gives the port windows in which the order is free.
+     - ``units/tracking`` test_loop_order (seven meetings at offsets -2 to
+       +12), ``top/test_estimate_order.py``, the loop checker's
+       whole-outcome assertions.
+   * - Six class-I tap units in the gather ran every cycle, though the
+       gather ends at most one pilot in two cycles and the estimator takes
+       one triple in four. They were most of u_acquisition's 146,000 cells
+       and held its worst timing path.
+     - Medium
+     - One I and Q tap pair serves the lower, peak and upper side in turn,
+       three cycles per triple, with bit-exact results.
+     - ``units/acquisition`` test_gather, including the full-rate short
+       pilot case with its throughput check.
+   * - With shared taps, back-to-back pilots of two words would replace the
+       held window before its upper side was taken.
+     - High
+     - A two-word pilot waits one cycle before its reads.
+     - Gather checker (held window, read spacing), test_gather order 0
+       cases.
+   * - With some random initial states the divider, magnitude, gather, loop
+       and FFT stage checkers fired at time 0, before the first reset.
+     - Low
+     - Every checker stays quiet until it has seen a reset. Unit tests and
+       one top-level module run from three initial states.
+     - ``units/*`` at seeds 7, 5 and 23, ``top/test_top_demodulator.py``
+       initial-state runs.
+   * - A record lost or duplicated on an overdriving or credit-withholding
+       channel went unnoticed, because those channels were matched only as
+       an in-order subsequence.
+     - Medium
+     - Every test ends with a per-channel count: records equal the symbols
+       begun less the four discard counters, and SYMBOL_ACCEPTED and
+       RECORD_SENT equal the records seen.
+     - ``env.finish`` in every top-level test.
+   * - The 500-attempt accuracy run turned the split test off, so the
+       Q = 2 path and residuals near +-0.5 were outside the accuracy
+       figure.
+     - Medium
+     - A run at the derived Hanning split setting over the whole range,
+       with the doubled-size pass taken whenever the block decides so.
+     - ``top/test_acquisition.py`` accuracy_hanning_split.
