@@ -6,7 +6,11 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 STA       ?= sta
 BUILD     ?= build
-JOBS      ?= 4
+# Parallelism follows the cores this process may use (nproc honours taskset):
+# pytest workers, C++ jobs of each Verilator build, mutant workers
+JOBS        ?= $(shell nproc)
+BUILD_JOBS  ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 # COVERAGE=1 instruments the test builds, which then go to build/$(TEST_TAG)
 COVERAGE  ?= 0
 TEST_TAG  ?= sim
@@ -37,10 +41,12 @@ SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LI
 
 all: ci
 
-# Coverage is left out of ci for now: the instrumented build of the top level spends
-# over 25 minutes on one generated C++ file, and CI runs four such builds besides the
-# plain tests, which would not fit the CI time limit. doc/known_issues.rst lists it.
-ci: lint elab test formal mutants
+# The instrumented run is the only test run of ci: the tests run once with assertions
+# on and coverage collected, and the report checks the figures. Lint and elaboration
+# come first because they take seconds; then the tests, the proofs and the mutants run
+# side by side, each sized from JOBS.
+ci: lint elab
+	$(MAKE) -j3 --output-sync=target --no-print-directory coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -69,8 +75,8 @@ elab:
 
 # The top-level modules share one build, so each test file stays on one worker
 test:
-	MCF_COVERAGE=$(COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+	MCF_COVERAGE=$(COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) MCF_BUILD_JOBS=$(BUILD_JOBS) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile --durations=30 dv/tests
 
 coverage:
 	rm -rf $(BUILD)/coverage
@@ -78,7 +84,7 @@ coverage:
 	$(MAKE) coverage-report
 
 coverage-report:
-	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage
+	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage --uncovered $(BUILD)/coverage/uncovered.txt
 
 test-units:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/units
@@ -87,7 +93,7 @@ test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/top
 
 mutants:
-	$(PYTHON) scripts/run_mutants.py
+	$(PYTHON) scripts/run_mutants.py --jobs $(MUTANT_JOBS)
 
 formal:
 	cd formal && sby -f scheduler.sby

@@ -41,8 +41,9 @@ def run_one(row, work, timeout):
     if copy is None:
         return "gone", f"line gone from {row['file']}, the row leaves the table"
     build_tag = f"mutants/{row['id']}/sim"
+    # Mutants run side by side, so each build compiles on one core
     environment = dict(os.environ, MCF_RTL_DIR=str((copy / "rtl").resolve()),
-                       MCF_BUILD_TAG=build_tag)
+                       MCF_BUILD_TAG=build_tag, MCF_BUILD_JOBS="1")
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
     try:
         result = subprocess.run(command, env=environment, capture_output=True, text=True,
@@ -55,8 +56,8 @@ def run_one(row, work, timeout):
         if prove_equivalent(row, work, timeout):
             return "equivalent", "test passed, eqy proved the mutant equivalent"
         return "survived", "test passed"
-    # The shared runner builds into build/<tag>/<testbench>
-    build = Path("build") / build_tag
+    # The shared runner builds its models into build/<tag>/models/<model>
+    build = Path("build") / build_tag / "models"
     executables = [path for path in build.glob("*/*") if path.is_file() and os.access(path, os.X_OK)
                    and path.suffix == "" and path.read_bytes()[:4] == b"\x7fELF"]
     if not executables:
@@ -89,7 +90,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 

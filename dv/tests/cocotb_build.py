@@ -4,9 +4,12 @@ MCF_RTL_DIR points the build at another copy of rtl/ (the mutant runs use
 it), and MCF_BUILD_TAG keeps such builds apart from the normal ones.
 """
 
+import fcntl
+import hashlib
 import os
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -24,8 +27,6 @@ BUILD_ARGS = [
     "unique",
     "--x-initial",
     "unique",
-    "-CFLAGS",
-    "-O1",
 ]
 PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
 
@@ -33,7 +34,22 @@ PLUSARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
 # then leaves coverage.dat in its working folder for scripts/coverage_report.py
 COVERAGE = os.environ.get("MCF_COVERAGE", "0") == "1"
 if COVERAGE:
-    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+    BUILD_ARGS += ["--coverage-line", "--coverage-user",
+                   str(ROOT / "dv" / "coverage" / "coverage.vlt")]
+
+# Coverage registration is one long cold function; splitting it (and the other
+# long functions) keeps gcc's time per function near linear
+BUILD_ARGS += ["--output-split-cfuncs", "1000"]
+
+# C++ jobs of one Verilator build (MCF_BUILD_JOBS, by default the cores we may use)
+BUILD_JOBS = int(os.environ.get("MCF_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+# The evaluation code is compiled at -O1, the code that runs once at start-up
+# (constructors, coverage registration) at -O0: at -O1 gcc spends minutes on it
+# and the simulation gains nothing. Verilator's generated makefile takes the
+# levels from these make variables.
+os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 
 def filelist(*names):
@@ -61,30 +77,43 @@ def with_checkers(sources):
 
 
 def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sources=()):
-    """Build once into build/<tag>/<name> and run each cocotb module; fail on any failure.
+    """Build the model and run each cocotb module in it; fail on any failure.
 
-    The modules are imported from test_dir and run with build/<tag>/<name>/<module> as the
-    working folder, so their output files stay out of the source tree.
+    Testbenches with the same top, sources and parameters share one model in
+    build/<tag>/models. The modules are imported from test_dir and run with
+    build/<tag>/<name>/<module> as the working folder, so their output files stay out
+    of the source tree.
     """
-    build_dir = BUILD / name
+    sources = with_checkers(sources) + list(extra_sources)
+    parameters = parameters or {}
+    key = "\n".join([toplevel] + [str(path) for path in sources] + BUILD_ARGS
+                    + [f"{item}={value}" for item, value in sorted(parameters.items())])
+    model_dir = BUILD / "models" / f"{toplevel}-{hashlib.sha1(key.encode()).hexdigest()[:10]}"
+    work_dir = BUILD / name
     runner = get_runner("verilator")
-    runner.build(
-        sources=with_checkers(sources) + list(extra_sources),
-        includes=[RTL],
-        hdl_toplevel=toplevel,
-        build_args=BUILD_ARGS,
-        parameters=parameters or {},
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+
+    # Test files that share a model may run on several pytest workers at once:
+    # the first one builds it, the others wait and find it up to date
+    model_dir.mkdir(parents=True, exist_ok=True)
+    with open(model_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            includes=[RTL],
+            hdl_toplevel=toplevel,
+            build_args=BUILD_ARGS,
+            parameters=parameters,
+            build_dir=model_dir,
+            timescale=("1ns", "1ps"),
+        )
     failures = []
     for module in modules:
-        results_xml = build_dir / module / "results.xml"
+        results_xml = work_dir / module / "results.xml"
         runner.test(
             test_module=module,
             hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            test_dir=build_dir / module,
+            build_dir=model_dir,
+            test_dir=work_dir / module,
             seed=SIM_SEED,
             plusargs=PLUSARGS,
             extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"),
