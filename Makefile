@@ -73,10 +73,11 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/elab.log
 
-# The top-level modules share one build, so each test file stays on one worker
+# Testbenches with the same sources share one model, whose build is locked, so any
+# test can go to any worker; worksteal evens out the long top-level runs
 test:
 	MCF_COVERAGE=$(COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) MCF_BUILD_JOBS=$(BUILD_JOBS) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist loadfile --durations=30 dv/tests
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=30 dv/tests
 
 coverage:
 	rm -rf $(BUILD)/coverage
