@@ -11,8 +11,8 @@ BUILD     ?= build
 JOBS        ?= $(shell nproc)
 BUILD_JOBS  ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
-# COVERAGE=1 instruments the test builds, which then go to build/$(TEST_TAG)
-COVERAGE  ?= 0
+# TEST_COVERAGE=1 instruments the test builds, which then go to build/$(TEST_TAG)
+TEST_COVERAGE ?= 0
 TEST_TAG  ?= sim
 
 TOP      := mcf_top
@@ -76,12 +76,12 @@ elab:
 # Testbenches with the same sources share one model, whose build is locked, so any
 # test can go to any worker; worksteal evens out the long top-level runs
 test:
-	MCF_COVERAGE=$(COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) MCF_BUILD_JOBS=$(BUILD_JOBS) \
+	MCF_COVERAGE=$(TEST_COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) MCF_BUILD_JOBS=$(BUILD_JOBS) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=30 dv/tests
 
 coverage:
 	rm -rf $(BUILD)/coverage
-	$(MAKE) test COVERAGE=1 TEST_TAG=coverage
+	$(MAKE) test TEST_COVERAGE=1 TEST_TAG=coverage
 	$(MAKE) coverage-report
 
 coverage-report:

@@ -41,9 +41,10 @@ def run_one(row, work, timeout):
     if copy is None:
         return "gone", f"line gone from {row['file']}, the row leaves the table"
     build_tag = f"mutants/{row['id']}/sim"
-    # Mutants run side by side, so each build compiles on one core
+    # Mutants run side by side, so each build compiles on one core. A mutant is
+    # killed by its first failing cocotb test, so the run stops there.
     environment = dict(os.environ, MCF_RTL_DIR=str((copy / "rtl").resolve()),
-                       MCF_BUILD_TAG=build_tag, MCF_BUILD_JOBS="1")
+                       MCF_BUILD_TAG=build_tag, MCF_BUILD_JOBS="1", COCOTB_MAX_FAILURES="1")
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
     try:
         result = subprocess.run(command, env=environment, capture_output=True, text=True,

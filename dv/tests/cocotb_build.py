@@ -37,6 +37,10 @@ if COVERAGE:
     BUILD_ARGS += ["--coverage-line", "--coverage-user",
                    str(ROOT / "dv" / "coverage" / "coverage.vlt")]
 
+# cocotb takes COVERAGE from the environment as its own switch for Python code
+# coverage, which it cannot start here, so it must not leak into the simulations
+os.environ.pop("COVERAGE", None)
+
 # Coverage registration is one long cold function; splitting it (and the other
 # long functions) keeps gcc's time per function near linear
 BUILD_ARGS += ["--output-split-cfuncs", "1000"]
