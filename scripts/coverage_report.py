@@ -170,11 +170,20 @@ def main():
     print(f"{'total':47} {totals[0]:5}/{totals[1]:<5} {line_percent:5.1f}%"
           f" {totals[2]:5}/{totals[3]:<5} {branch_percent:5.1f}%")
 
-    # An RTL file of the file lists without data was never built instrumented
+    # An RTL file of the file lists that no instrumented model read has no data. A file
+    # that was read but holds no procedural code (wiring only) has no points at all.
+    built = set()
+    for listing in build.glob("models/*/*__verFiles.dat"):
+        for match in re.finditer(r'^S .*"([^"]+)"$', listing.read_text(), re.MULTILINE):
+            if Path(match.group(1)).resolve().parent == rtl:
+                built.add(Path(match.group(1)).name)
     for name in sorted(listed):
-        if name.endswith(".v") and name not in lines and name not in branches:
-            if (1, 10**9) not in exclusions.get(name, ()):
-                failed.append(f"no coverage data for {name}")
+        if name.endswith(".v") and name not in built:
+            failed.append(f"no coverage data for {name}: no instrumented model read it")
+        elif name.endswith(".v") and name not in lines and name not in branches:
+            reason = ("excluded whole (exclusions.csv)" if (1, 10**9) in exclusions.get(name, ())
+                      else "no coverage points (no procedural code)")
+            print(f"{unit_of[name]:12} {name:34} {reason}")
 
     if args.uncovered:
         with open(args.uncovered, "w") as handle:
