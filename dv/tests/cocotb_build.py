@@ -41,17 +41,14 @@ if COVERAGE:
 # coverage, which it cannot start here, so it must not leak into the simulations
 os.environ.pop("COVERAGE", None)
 
-# Coverage registration is one long cold function; splitting it (and the other
-# long functions) keeps gcc's time per function near linear
-BUILD_ARGS += ["--output-split-cfuncs", "1000"]
-
 # C++ jobs of one Verilator build (MCF_BUILD_JOBS, by default the cores we may use)
 BUILD_JOBS = int(os.environ.get("MCF_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 # The evaluation code is compiled at -O1, the code that runs once at start-up
-# (constructors, coverage registration) at -O0: at -O1 gcc spends minutes on it
-# and the simulation gains nothing. Verilator's generated makefile takes the
+# (constructors, coverage registration) at -O0: the coverage registration of the
+# top is one function of over 20,000 lines, on which gcc spends over 25 minutes at
+# -O1, and the simulation gains nothing from optimizing it. Verilator's generated makefile takes the
 # levels from these make variables.
 os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
