@@ -48,8 +48,8 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 # The evaluation code is compiled at -O1, the code that runs once at start-up
 # (constructors, coverage registration) at -O0: the coverage registration of the
 # top is one function of over 20,000 lines, on which gcc spends over 25 minutes at
-# -O1, and the simulation gains nothing from optimizing it. Verilator's generated makefile takes the
-# levels from these make variables.
+# -O1, and the simulation gains nothing from optimizing it. Verilator's generated
+# makefile takes the levels from these make variables.
 os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 
