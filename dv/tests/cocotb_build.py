@@ -4,10 +4,12 @@ MCF_RTL_DIR points the build at another copy of rtl/ (the mutant runs use
 it), and MCF_BUILD_TAG keeps such builds apart from the normal ones.
 """
 
+import fcntl
+import hashlib
 import os
 from pathlib import Path
 
-import pytest
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -27,8 +29,6 @@ BUILD_ARGS = [
     "unique",
     "--x-initial",
     "unique",
-    "-CFLAGS",
-    "-O1",
 ]
 
 
@@ -40,7 +40,23 @@ def plusargs(seed):
 # then leaves coverage.dat in its working folder for scripts/coverage_report.py
 COVERAGE = os.environ.get("MCF_COVERAGE", "0") == "1"
 if COVERAGE:
-    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+    BUILD_ARGS += ["--coverage-line", "--coverage-user",
+                   str(ROOT / "dv" / "coverage" / "coverage.vlt")]
+
+# cocotb takes COVERAGE from the environment as its own switch for Python code
+# coverage, which it cannot start here, so it must not leak into the simulations
+os.environ.pop("COVERAGE", None)
+
+# C++ jobs of one Verilator build (MCF_BUILD_JOBS, by default the cores we may use)
+BUILD_JOBS = int(os.environ.get("MCF_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+# The evaluation code is compiled at -O1, the code that runs once at start-up
+# (constructors, coverage registration) at -O0: the coverage registration of the
+# top is one function of over 20,000 lines, on which gcc spends over 25 minutes at
+# -O1, and the simulation gains nothing from optimizing it. Verilator's generated
+# makefile takes the levels from these make variables.
+os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 
 def filelist(*names):
@@ -68,40 +84,59 @@ def with_checkers(sources):
 
 
 def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sources=(),
-        seed=None):
-    """Build once into build/<tag>/<name> and run each cocotb module; fail on any failure.
+        seed=None, part=None):
+    """Build the model and run each cocotb module in it; fail on any failure.
 
-    The modules are imported from test_dir and run with build/<tag>/<name>/<module> as the
-    working folder, so their output files stay out of the source tree. A run with an explicit
-    seed takes its random initial state from that seed and works in <module>/seed<seed> of
-    that folder. It reuses the build, because the seed is a plusarg. The stimulus seed of the
-    cocotb modules stays SIM_SEED, so every initial state sees the same stimulus.
+    Testbenches with the same top, sources and parameters share one model in
+    build/<tag>/models. The modules are imported from test_dir and run with
+    build/<tag>/<name>/<module> as the working folder, so their output files stay out
+    of the source tree. A run with an explicit seed takes its random initial state from
+    that seed and works in <module>/seed<seed> of that folder. It reuses the model,
+    because the seed is a plusarg, and the stimulus seed of the cocotb modules stays
+    SIM_SEED, so every initial state sees the same stimulus. A part (name, tests) runs only
+    those cocotb tests of the modules and works in <module>/<name>.
     """
     if seed is None:
         seed = SIM_SEED
         folder = Path()
     else:
         folder = Path(f"seed{seed}")
-    build_dir = BUILD / name
+    testcase = None
+    if part is not None:
+        folder = folder / part[0]
+        testcase = list(part[1])
+    sources = with_checkers(sources) + list(extra_sources)
+    parameters = parameters or {}
+    key = "\n".join([toplevel] + [str(path) for path in sources] + BUILD_ARGS
+                    + [f"{item}={value}" for item, value in sorted(parameters.items())])
+    model_dir = BUILD / "models" / f"{toplevel}-{hashlib.sha1(key.encode()).hexdigest()[:10]}"
+    work_dir = BUILD / name
     runner = get_runner("verilator")
-    runner.build(
-        sources=with_checkers(sources) + list(extra_sources),
-        includes=[RTL],
-        hdl_toplevel=toplevel,
-        build_args=BUILD_ARGS,
-        parameters=parameters or {},
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+
+    # Test files that share a model may run on several pytest workers at once:
+    # the first one builds it, the others wait and find it up to date
+    model_dir.mkdir(parents=True, exist_ok=True)
+    with open(model_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            includes=[RTL],
+            hdl_toplevel=toplevel,
+            build_args=BUILD_ARGS,
+            parameters=parameters,
+            build_dir=model_dir,
+            timescale=("1ns", "1ps"),
+        )
     failures = []
     for module in modules:
-        work_dir = build_dir / module / folder
-        results_xml = work_dir / "results.xml"
+        module_dir = work_dir / module / folder
+        results_xml = module_dir / "results.xml"
         runner.test(
             test_module=module,
             hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            test_dir=work_dir,
+            build_dir=model_dir,
+            test_dir=module_dir,
+            testcase=testcase,
             seed=SIM_SEED,
             plusargs=plusargs(seed),
             extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"),
@@ -110,7 +145,9 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
         )
         total, failed = get_results(results_xml)
         if total == 0:
-            failures.append(f"{module} (seed {seed}): no cocotb test ran")
+            failures.append(f"{module}: no cocotb test ran")
+        elif testcase is not None and total != len(testcase):
+            failures.append(f"{module}: {total} cocotb tests ran for the {len(testcase)} of {part[0]}")
         elif failed:
-            failures.append(f"{module} (seed {seed}): {failed} of {total} cocotb tests failed")
+            failures.append(f"{module}: {failed} of {total} cocotb tests failed")
     assert not failures, "; ".join(failures)

@@ -2,7 +2,7 @@
 
 import pytest
 
-from top_groups import GROUPS, INITIAL_STATE_SEEDS, SEEDED_GROUP, SEEDED_MODULE, build_group, run_module, run_seeded
+from top_groups import GROUPS, INITIAL_STATE_SEEDS, SEEDED_GROUP, SEEDED_MODULE, run_module, run_seeded
 
 
 @pytest.mark.parametrize("module", GROUPS["demodulator"])
@@ -10,12 +10,6 @@ def test_top(module):
     run_module("demodulator", module)
 
 
-# The seeded runs share the group's build, so they stay in this file and on its worker
-@pytest.fixture(scope="module")
-def seeded_build():
-    return build_group(SEEDED_GROUP)
-
-
 @pytest.mark.parametrize("seed", INITIAL_STATE_SEEDS)
-def test_top_initial_state(seeded_build, seed):
-    run_seeded(seeded_build, SEEDED_GROUP, SEEDED_MODULE, seed)
+def test_top_initial_state(seed):
+    run_seeded(SEEDED_GROUP, SEEDED_MODULE, seed)
