@@ -1,3 +1,6 @@
+rtl/macros/fakeregfile_128x64.v
+rtl/macros/fakeregfile_64x64.v
+rtl/macros/fakeregfile_32x46.v
 rtl/mcf_ram_1r1w.v
 rtl/mcf_fifo.v
 rtl/mcf_token_step.v

@@ -11,7 +11,7 @@ set liberty_files $::env(SYNTH_LIBS)
 set unit $::env(SYNTH_UNIT)
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set clock_period 2034
-set macro_bits 4096
+set macros {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46}
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set synth_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v]
 
@@ -24,23 +24,17 @@ foreach cell $dont_use {
   lappend dont_use_args -dont_use $cell
 }
 
+# RAMs over 4,096 bits are register file macros, black boxes of zero cell
+# area, as in make synth
+set blackbox_args {}
+foreach macro $macros {
+  lappend blackbox_args --blackboxed-module $macro
+}
+
 read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-    --top mcf_top -I rtl -f rtl/mcf_top.f
+    --top mcf_top -I rtl -f rtl/mcf_top.f {*}$blackbox_args
 setattr -unset init
 hierarchy -check -top mcf_top
-
-# RAMs over the threshold are macros of zero cell area, as in make synth
-yosys proc {mcf_ram_1r1w$*}
-memory_collect {mcf_ram_1r1w$*}
-foreach memory [tee -q -s result.string select -list t:\$mem_v2] {
-  set module [string range $memory 0 [expr {[string first "/" $memory] - 1}]]
-  set cell [string range $memory [expr {[string first "/" $memory] + 1}] end]
-  set depth [rtlil::get_param -uint $module $cell SIZE]
-  set width [rtlil::get_param -uint $module $cell WIDTH]
-  if {$depth * $width > $macro_bits} {
-    blackbox $module
-  }
-}
 
 set top [lindex [tee -q -s result.string select -list-mod "*\$mcf_top.$unit"] 0]
 hierarchy -top $top

@@ -9,7 +9,9 @@ suppress_msg 1212
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
-read_liberty $synth_dir/ram_macros.lib
+foreach macro {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46} {
+  read_liberty $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/$macro.lib
+}
 foreach netlist [glob $synth_dir/netlist_*.v] {
   read_verilog $netlist
 }

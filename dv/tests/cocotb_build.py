@@ -41,6 +41,7 @@ def filelist(*names):
     sources = []
     for name in ("mcf_ram_1r1w", "mcf_fifo"):
         sources.append(RTL / f"{name}.v")
+    sources += sorted((RTL / "macros").glob("*.v"))
     for name in names:
         listing = RTL / f"{name}.f"
         if not listing.exists():
