@@ -33,7 +33,7 @@ SYNTH_JOBS ?= 4
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-top coverage \
-	coverage-report mutants formal synth clean
+	coverage-report mutants formal synth pnr clean
 
 all: ci
 
@@ -97,6 +97,26 @@ synth: $(SYNTH_LIBS)
 	$(MAKE) -j$(SYNTH_JOBS) $(addprefix $(SYNTH_DIR)/netlist_,$(addsuffix .v,$(SYNTH_UNITS)))
 	$(SYNTH_ENV) $(STA) -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.log
 	$(PYTHON) syn/summarize.py $(SYNTH_DIR)
+
+# Layout with the OpenROAD flow, one run per unit of syn/pnr/config.mk
+# (make pnr PNR_UNIT=<run>, or every run in turn with PNR_UNIT=all)
+PNR_UNIT  ?= all
+PNR_UNITS ?= track_capture retention first_stage scheduler ingress registers lane_pair reorder \
+	input_memory phase_unit nco rotator window_taps track_loop acquisition
+PNR_CORES ?= $(shell nproc)
+PNR_DIR   := $(BUILD)/pnr
+PNR_RUNS   = $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT))
+
+pnr:
+	@status=0; for unit in $(PNR_RUNS); do \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
+	  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_REPO=$(CURDIR) PNR_UNIT=$$unit \
+	    WORK_HOME=$(abspath $(PNR_DIR))/$$unit NUM_CORES=$(PNR_CORES) \
+	    > $(PNR_DIR)/$$unit/flow.log 2>&1 || { echo "pnr: $$unit failed"; status=1; }; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) && exit $$status
 
 $(SYNTH_DIR)/netlist_%.v: $(SYNTH_DIR)/coarse.il
 	$(SYNTH_ENV) SYNTH_STAGE=map SYNTH_UNIT=$* $(YOSYS) -q -l $(SYNTH_DIR)/map_$*.log -c syn/synth.tcl

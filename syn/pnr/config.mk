@@ -1,0 +1,105 @@
+# OpenROAD flow configuration for one layout run of a unit of mcf_top on ASAP7
+#
+# The flow's Makefile includes this file with PNR_UNIT set to one run of the
+# table below and PNR_REPO to the repository root (make pnr sets both).
+
+PNR_UNIT ?= derotator
+PNR_REPO ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Sources: the whole block, the macro models and the layout harness. slang
+# elaborates only what lies below the run's top module, and the macro models
+# are replaced by their Liberty views.
+PNR_RTL_FILES := $(addprefix $(PNR_REPO)/,$(shell grep -v '^\s*\(#\|$$\)' $(PNR_REPO)/rtl/mcf_top.f))
+export VERILOG_FILES = $(PNR_RTL_FILES) $(wildcard $(PNR_REPO)/rtl/macros/*.v) \
+	$(PNR_REPO)/syn/pnr/mcf_fft_lane_pair.v
+export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
+export SDC_FILE = $(PNR_REPO)/syn/pnr/constraints.sdc
+
+# Synthesis and corners
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros (1R1W register files) behind mcf_ram_1r1w
+PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# The constant tables (twiddles, sine, inverse window) are case statements
+# that Yosys turns into ROMs, the largest 512 x 35, before mapping them to
+# logic. The limit is raised to that ROM, because every RAM over 4,096 bits is
+# a macro instance inside mcf_ram_1r1w. syn/pnr_report.py fails a run whose
+# mem.json holds a writable memory over 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 17920
+
+# Floorplan defaults, changed per run below
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60
+
+# Reduced block size of the runs that take a channel count
+PNR_REDUCED = NUM_CHANNELS 4 INPUT_WORDS 8192 NUM_RETENTION 2
+
+# Runs: top module, parameters and floorplan
+ifeq ($(PNR_UNIT),first_stage)
+  export DESIGN_NAME = mcf_fft_first_stage
+else ifeq ($(PNR_UNIT),lane_pair)
+  export DESIGN_NAME = mcf_fft_lane_pair
+  export CORE_UTILIZATION = 40
+else ifeq ($(PNR_UNIT),reorder)
+  export DESIGN_NAME = mcf_reorder
+  export CORE_UTILIZATION = 40
+else ifeq ($(PNR_UNIT),ingress)
+  export DESIGN_NAME = mcf_ingress
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 INPUT_WORDS 8192
+else ifeq ($(PNR_UNIT),scheduler)
+  export DESIGN_NAME = mcf_scheduler
+  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
+else ifeq ($(PNR_UNIT),phase_unit)
+  # The derotator maps to about 48,000 cells even at four channels, so its
+  # phase unit, one NCO and one rotator are laid out on their own
+  export DESIGN_NAME = mcf_phase_unit
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
+else ifeq ($(PNR_UNIT),nco)
+  export DESIGN_NAME = mcf_nco
+else ifeq ($(PNR_UNIT),rotator)
+  export DESIGN_NAME = mcf_rotator
+else ifeq ($(PNR_UNIT),window_taps)
+  # The combiner has no size parameter and maps to about 55,000 cells, most
+  # of them in its four tap combinations, so one of them is laid out alone
+  export DESIGN_NAME = mcf_window_taps
+else ifeq ($(PNR_UNIT),registers)
+  export DESIGN_NAME = mcf_registers
+  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
+else ifeq ($(PNR_UNIT),retention)
+  export DESIGN_NAME = mcf_retention
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
+  export CORE_UTILIZATION = 30
+else ifeq ($(PNR_UNIT),acquisition)
+  export DESIGN_NAME = mcf_acquisition
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
+else ifeq ($(PNR_UNIT),track_capture)
+  export DESIGN_NAME = mcf_track_capture
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
+else ifeq ($(PNR_UNIT),track_loop)
+  export DESIGN_NAME = mcf_track_loop
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
+else ifeq ($(PNR_UNIT),input_memory)
+  # The top level's own logic is the input memory and a few gates of wiring
+  export DESIGN_NAME = mcf_ram_1r1w
+  export VERILOG_TOP_PARAMS = WIDTH 64 DEPTH 8192
+  export CORE_UTILIZATION = 30
+else
+  $(error PNR_UNIT $(PNR_UNIT) is not a layout run of syn/pnr/config.mk)
+endif
+
+# Per-corner slack and unrouted nets for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(PNR_REPO)/syn/pnr/corner_report.tcl

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""One row per layout run from the OpenROAD flow's reports (make pnr)."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+MACRO_BITS = 4096
+CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?)")
+UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
+
+
+def flow_folder(run, kind):
+    folders = list((run / kind / "asap7").glob("*/base"))
+    if len(folders) != 1:
+        raise RuntimeError(f"{run}: expected one {kind}/asap7/<design>/base folder")
+    return folders[0]
+
+
+def metrics(path, keys):
+    if not path.is_file():
+        raise RuntimeError(f"missing {path}")
+    data = json.loads(path.read_text())
+    missing = [key for key in keys if key not in data]
+    if missing:
+        raise RuntimeError(f"{path}: no {', '.join(missing)}")
+    return [data[key] for key in keys]
+
+
+def corner_report(path):
+    if not path.is_file():
+        raise RuntimeError(f"missing {path}")
+    slack = {}
+    unrouted = None
+    for line in path.read_text().splitlines():
+        corner = CORNER_LINE.fullmatch(line.strip())
+        count = UNROUTED_LINE.fullmatch(line.strip())
+        if corner:
+            slack[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+        elif count:
+            unrouted = int(count.group(1))
+        else:
+            raise RuntimeError(f"{path}: unparsed line '{line}'")
+    if set(slack) != set(CORNERS) or unrouted is None:
+        raise RuntimeError(f"{path}: needs both corners and the unrouted count")
+    return slack, unrouted
+
+
+def writable_memories(path):
+    """Writable memories over the macro threshold that were not mapped to macros."""
+    if not path.is_file():
+        raise RuntimeError(f"missing {path}")
+    found = []
+    for module, info in json.loads(path.read_text())["modules"].items():
+        for name, cell in info["cells"].items():
+            if not cell["type"].startswith("$mem"):
+                continue
+            parameters = cell["parameters"]
+            bits = int(parameters["SIZE"], 2) * int(parameters["WIDTH"], 2)
+            if bits > MACRO_BITS and int(parameters.get("WR_PORTS", "0"), 2) > 0:
+                found.append(f"{module}/{name}")
+    return found
+
+
+def run_row(run):
+    logs = flow_folder(run, "logs")
+    reports = flow_folder(run, "reports")
+    results = flow_folder(run, "results")
+    cells, macros, area, utilization = metrics(
+        logs / "6_report.json",
+        [
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros",
+            "finish__design__instance__area",
+            "finish__design__instance__utilization",
+        ],
+    )
+    (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    slack, unrouted = corner_report(reports / "6_corners.rpt")
+    memories = writable_memories(results / "mem.json")
+    if memories:
+        raise RuntimeError(f"{run}: RAM over {MACRO_BITS} bits left as logic: {memories}")
+
+    passed = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in slack.values())
+    row = [run.name, str(cells), str(macros), f"{area:.0f}", f"{100 * utilization:.1f}"]
+    for corner in CORNERS:
+        row += [f"{slack[corner][0]:.1f}", f"{slack[corner][1]:.1f}"]
+    row += [str(drc), str(unrouted), "pass" if passed else "FAIL"]
+    return row, passed
+
+
+def main(runs):
+    if not runs:
+        sys.exit("usage: pnr_report.py build/pnr/<run> ...")
+    header = ["run", "cells", "macros", "area um2", "util %", "WC setup", "WC hold",
+              "BC setup", "BC hold", "DRC", "unrouted", "result"]
+    rows = []
+    failed = False
+    for run in runs:
+        try:
+            row, passed = run_row(Path(run))
+        except (RuntimeError, KeyError, ValueError) as error:
+            print(f"pnr_report: {error}", file=sys.stderr)
+            row, passed = [Path(run).name, "no report"] + [""] * (len(header) - 3) + ["FAIL"], False
+        rows.append(row)
+        failed |= not passed
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])
