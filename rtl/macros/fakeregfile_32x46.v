@@ -18,10 +18,7 @@ module fakeregfile_32x46 (
     output reg  [45:0] rdata_out
 );
 
-  localparam WIDTH = 46;
-  localparam DEPTH = 32;
-
-  reg [WIDTH-1:0] storage[0:DEPTH-1];
+  reg [45:0] storage[0:31];
 
   // Masked write
   always @(posedge wclk) begin
@@ -33,9 +30,9 @@ module fakeregfile_32x46 (
   // Read, unknown on a collision with a write on the same edge
   always @(posedge rclk) begin
     if (!ren_in) begin
-      rdata_out <= {WIDTH{1'bx}};
+      rdata_out <= {46{1'bx}};
     end else if (wen_in && (waddr_in == raddr_in)) begin
-      rdata_out <= {WIDTH{1'bx}};
+      rdata_out <= {46{1'bx}};
     end else begin
       rdata_out <= storage[raddr_in];
     end

@@ -18,10 +18,7 @@ module fakeregfile_64x64 (
     output reg  [63:0] rdata_out
 );
 
-  localparam WIDTH = 64;
-  localparam DEPTH = 64;
-
-  reg [WIDTH-1:0] storage[0:DEPTH-1];
+  reg [63:0] storage[0:63];
 
   // Masked write
   always @(posedge wclk) begin
@@ -33,9 +30,9 @@ module fakeregfile_64x64 (
   // Read, unknown on a collision with a write on the same edge
   always @(posedge rclk) begin
     if (!ren_in) begin
-      rdata_out <= {WIDTH{1'bx}};
+      rdata_out <= {64{1'bx}};
     end else if (wen_in && (waddr_in == raddr_in)) begin
-      rdata_out <= {WIDTH{1'bx}};
+      rdata_out <= {64{1'bx}};
     end else begin
       rdata_out <= storage[raddr_in];
     end
