@@ -15,8 +15,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port delays start at the clock pin of one of the run's own registers. The
 # neighbouring unit's registers sit on the same clock tree in mcf_top, so
 # after clock tree synthesis its launch and capture see that tree's delay
-# too. Relative to the bare clock port, every input-to-register path failed
-# hold by the tree's insertion delay (about 185 ps in the retention run).
+# too. Relative to the bare clock port, paths from an input into a register
+# failed hold by the tree's insertion delay (about 185 ps in the retention
+# run).
 set reference [lindex [all_registers -clock_pins] 0]
 
 # Every input but the clock, rst_n included
