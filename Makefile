@@ -51,7 +51,7 @@ ci: lint elab
 lint: lint-verilator lint-slang lint-format
 
 lint-format:
-	@for file in rtl/*.v; do \
+	@for file in rtl/*.v rtl/macros/*.v; do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not Verible-formatted: $$file"; exit 1; }; \
 	done
 
