@@ -5,8 +5,8 @@ This list holds every feature not yet built, every target not yet met or
 not yet measured, every failing test and every weakness found by a probe,
 a review or by reasoning. Each has one line of reason.
 
-Release checks not run
-----------------------
+Release checks not complete
+---------------------------
 
 .. list-table::
    :header-rows: 1
@@ -15,21 +15,55 @@ Release checks not run
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Not run. The full design maps to about 790,000 cells, far over the
-       40,000-cell limit for one layout, so it will be run at reduced size or
-       unit by unit from one configuration and SDC. The fine estimator alone
-       is about 48,000 cells.
-   * - Gate-level run of the synthesized netlist from X
-     - Not run yet. It belongs to the release checks with ``make pnr``.
-   * - Coverage target (90 % of lines and branches, and the test plan's
-       cover points) and its CI target
-     - Not measured for the whole suite. ``make coverage`` runs the tests
-       instrumented and checks the figures, and the unit testbenches run
-       that way, but the instrumented build of the top level spends over
-       25 minutes compiling one generated C++ file, so four of them do not
-       fit the CI time limit. ``make ci`` therefore runs the plain tests, and
-       the coverage target is left out of it until the top-level build is
-       split. The checkers hold only eight cover points so far.
+     - Only the first FFT stage with its rotator has been laid out, with
+       the flow settings of ``make pnr`` but from its own copy of the
+       configuration, and it signs off at both corners once timed against
+       ``syn/pnr/constraints.sdc`` (``syn/README.rst``, Layout). The
+       track_capture run had not finished routing, the retention run
+       stopped on hold in clock tree synthesis before the constraint file
+       took its reference pin, and the other runs of the list have not run.
+       A 15,000-cell run took 80 minutes on a loaded machine.
+   * - Units with no layout run in the list
+     - The window combiner beyond one of its tap combinations (55,000
+       cells, no size parameter), the fine estimator (50,000 cells, no size
+       parameter) and the derotator's own glue. They need a split into
+       pieces below unit level.
+   * - Gate-level run of the synthesized netlist from X (``make gatesim``)
+     - Not built yet.
+   * - Release 1.0 and its identification and version register
+     - Not done, because the layout and gate-level checks are not complete.
+   * - ``make synth`` figures
+     - The last full run came before the gather rework and before the RAM
+       wrapper tiled its arrays from the platform's register file macros.
+       The README's timing row and the synthesis table describe that run.
+       The new gather was mapped and timed as a unit run only (97,019 cells,
+       +390.0 ps), and the tiled u_retention maps to 14,462 cells against
+       2,810 before.
+   * - Time of ``make ci`` on two cores
+     - Not measured. The CPU time of one run on three loaded cores gives
+       an estimate of 60 to 75 minutes on a quiet two-core machine.
+
+Targets and aims not met
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason and current state
+   * - u_acquisition below 60,000 cells
+     - About 97,000 cells after the gather's taps were shared. The coarse
+       search holds 57,000 of them, mostly its two per-shift sum RAMs,
+       which sit under the macro threshold and map to flops, and its two
+       CORDIC magnitudes. Sharing one tap unit over I and Q as well would
+       fall below the estimator's rate of one triple in four cycles.
+   * - Bounded wait of the scheduler behind an analysis pass
+     - ``make formal`` checks the scheduler to depth 30, but no analysis
+       pass ends before cycle 24 at the proof's sizes, so a wait behind one
+       needs about depth 36. abc pdr did not converge in 12 minutes and
+       k-induction stayed in its base case for 25 minutes. The simulation
+       twin ``idle_bounded`` checks it in every test.
 
 Weaknesses found by review, probes or reasoning
 -----------------------------------------------
@@ -52,41 +86,65 @@ Weaknesses found by review, probes or reasoning
      - Cannot be reached with the allowed ring sizes, so no top-level test
        covers it. The ingress unit testbench forces it.
    * - The model does not predict ring or queue overruns
-     - Overdriving and credit-withholding channels are checked as an
-       in-order subsequence of their framed symbols, not record by record.
+     - Overdriving and credit-withholding channels are matched as an
+       in-order subsequence of their framed symbols. Their record count is
+       checked exactly against the discard counters.
    * - The model's MEMORY check and token accrual at an apply
      - The reference model's commit check ignores the new rings of pending
        commits, so the MEMORY rejection test drives the case without it, and
        at an apply the model accrues tokens for the whole gap since the
        channel's last beat at the new rate.
-   * - Timing is known before placement only
-     - ``make synth`` gives worst slack +79.5 ps at the slow corner (in the
-       acquisition gather's tap arithmetic), without
-       wire delay and with assumed RAM timing.
-   * - Checkers before the first reset
-     - With some simulation seeds (5 and 23 were seen) the divider and
-       magnitude checkers fire at time 0, because Verilator takes a clock
-       edge while every flop still holds its random initial value and
-       ``rst_n`` is not low yet. CI runs seed 7. The fine estimator's checker
-       waits for a reset, and the others should do the same.
-   * - Epoch raise of an apply seen two cycles late by the loop
-     - A tracking estimate that arrives within two cycles after an apply that
-       raises the epoch is dropped without counting STALE_EPOCH.
-   * - Loop estimates overtaken inside the loop
-     - An estimate accepted up to ten cycles before a write-back or a switch
-       to host-tuned mode still writes RESULT 2 or counts LOCK_LOSS, but no
-       longer writes the NCO. So one pending NCO value can differ from a
-       reading in which the estimate acts at once.
+   * - Timing is known before placement only for most units
+     - ``make synth`` gave worst slack +79.5 ps at the slow corner before
+       the gather rework, without wire delay and with assumed RAM timing.
+   * - Port windows of the estimate order
+     - The specification's windows assume the loop is idle when an estimate
+       arrives. At the top level estimates arrive at least about 60 cycles
+       apart, which was reasoned and not proved, and the bound for tracking
+       pilots packed closer than 8 bins was reasoned from the capture's
+       readout and not measured.
+   * - Stale estimates take the loop's datapath
+     - Every estimate is decided in the loop's commit step, so a burst of
+       four stale estimates takes about 40 cycles to drain.
+   * - Two-bit configuration generation
+     - Four applies between a record's start mark and its estimate make a
+       stale estimate look current.
+   * - Abort sweep resolution
+     - ``top/test_acquisition.py`` abort_sweep sees the end of an attempt
+       by reading EVENT every 5 to 15 cycles and takes a disable's
+       acceptance as its COMMIT write response, so a write-back a few
+       cycles after a disable could pass as an attempt that ended before
+       it. The gather phase is hit by a disable once in 240 aborts, so a
+       change of timing can lose that cover point.
+   * - Split threshold figures
+     - The draws behind the table of the Hanning split threshold in
+       ``doc/acquisition.rst`` came from a short script over the
+       acquisition model that is not in the repository.
+   * - Unreachable state defaults count as uncovered branches
+     - The ``default`` arms of fully decoded state registers in the coarse
+       search, the commit check and the retention owner are counted
+       against the branch figure, with no exclusion.
+   * - Coarse-search unit test on other stimulus seeds
+     - ``units/search`` detect_after_split checks its own stimulus and
+       fails with stimulus seed 23, so the unit tests vary only the initial
+       state and keep stimulus seed 7.
+   * - Failing formal runs show no trace
+     - When abc finds a failure in the scheduler proof, SymbiYosys's trace
+       conversion has crashed in probes, so a real failure shows as ERROR
+       without a counterexample. It still fails ``make formal``.
+   * - Macro pin polarity
+     - The register file macros' views don't state whether their write
+       enable, read enable and write mask are active high. The wrapper and
+       its models assume they are.
+   * - Pilot tables on register file macros
+     - The 768 x 12 pilot tables take six 128 x 64 macros each, with 12 of
+       64 bits used, because the wrapper picks the macro by depth.
    * - Estimates of acquisition attempts leave in age order
      - A found attempt waits behind older attempts that wait for their odd
        pass, about 1,000 cycles at N = 256. This delays the write-back only.
-   * - Abort in the middle of an analysis pass at the top level
-     - ``top/test_acquisition.py`` places the disable and the resize by
-       scheduling and sees only PERF_BUSY at those moments. The acquisition
-       unit testbench aborts at eight named points of an attempt.
    * - Loop gains outside the stable region
-     - The specification gives the stable region, 2 KP + KI < 2 with KI > 0,
-       but the commit check does not reject other gains.
+     - The specification gives the stable region, 2 KP + KI < 2 with
+       KI > 0, but the commit check does not reject other gains.
    * - Shared constant tables
      - The twiddle and NCO tables are read at different addresses in the
        same cycle, so one shared table would still need one decoder per read.

@@ -323,7 +323,7 @@ module mcf_job_queue_props #(
                 4'(u_queue.read_pointer_reg[channel] + u_queue.count_reg[channel]));
         for (int entry = 0; entry < 16; entry++) begin
           if (entry < u_queue.count_reg[channel]) begin
-            assert (u_queue.u_entries.storage[channel*16+4'(u_queue.read_pointer_reg[channel]+entry)]
+            assert (u_queue.u_entries.g_flops.storage[channel*16+4'(u_queue.read_pointer_reg[channel]+entry)]
                     == WIDTH'(taken[channel] + entry));
           end
         end

@@ -22,7 +22,7 @@ scheduler: abc bmc3
 [script]
 ownership: read_slang -DFORMAL -I. mcf_defs.vh mcf_retention_owner.v mcf_scheduler_props.sv --top mcf_retention_owner_props
 queue: read_slang -DFORMAL -I. mcf_defs.vh mcf_ram_1r1w.v mcf_job_queue.v mcf_scheduler_props.sv --top mcf_job_queue_props
-scheduler: read_slang -DFORMAL -I. mcf_defs.vh mcf_ram_1r1w.v mcf_job_queue.v mcf_edf_tree.v mcf_feeder.v mcf_retention_owner.v mcf_scheduler.v mcf_scheduler_props.sv --top mcf_scheduler_props
+scheduler: read_slang -DFORMAL -I. mcf_defs.vh fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v mcf_ram_1r1w.v mcf_job_queue.v mcf_edf_tree.v mcf_feeder.v mcf_retention_owner.v mcf_scheduler.v mcf_scheduler_props.sv --top mcf_scheduler_props
 ownership: prep -top mcf_retention_owner_props
 queue: prep -top mcf_job_queue_props
 scheduler: prep -top mcf_scheduler_props
@@ -33,6 +33,9 @@ scheduler: setundef -anyseq
 
 [files]
 ../rtl/mcf_defs.vh
+../rtl/macros/fakeregfile_32x46.v
+../rtl/macros/fakeregfile_64x64.v
+../rtl/macros/fakeregfile_128x64.v
 ../rtl/mcf_ram_1r1w.v
 ../rtl/mcf_job_queue.v
 ../rtl/mcf_edf_tree.v
