@@ -65,14 +65,14 @@ Open items are listed in `doc/known_issues.rst`.
 
 | folder | content |
 | --- | --- |
-| `rtl/` | the RTL, one module per file, with `.f` file lists (`rtl/mcf_top.f` is the whole block) |
+| `rtl/` | the RTL, one module per file, with `.f` file lists (`rtl/mcf_top.f` is the whole block), and in `rtl/macros/` the simulation models of the platform's register file macros |
 | `dv/checkers/` | bound SystemVerilog checkers with the concurrent assertions |
 | `dv/model/` | the transaction-level NumPy model |
 | `dv/tests/` | cocotb testbenches, per unit and at the top level |
 | `dv/mutants/` | the mutant table |
 | `formal/` | SymbiYosys proofs of the scheduler |
 | `doc/` | specification (`interface.rst`), design description, design review, verification, known issues |
-| `syn/` | elaboration and synthesis scripts |
+| `syn/` | elaboration, synthesis and layout scripts |
 | `sw/` | register header |
 
 ## Running the checks
@@ -84,15 +84,26 @@ make ci
 ```
 
 which runs `make lint` (Verilator -Wall and slang on the full and the reduced build,
-and on the standalone divider and inverse table), `make elab` (Yosys elaboration: no
-latch, loop, undriven or multiply driven net), `make coverage` (runs `make test`, every
-unit and top-level testbench with assertions on and random initial state, instrumented
-for line, branch and cover-point coverage, and checks the figures), `make formal` (the
-scheduler proofs, about 12 minutes) and `make mutants` (the mutant table of
-`dv/mutants`). It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
-Python 3.11 with cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and
-NumPy. `.ci/run` installs the Python packages and runs `make ci`. `make synth` runs the
-synthesis and timing and is not part of `make ci`.
+and on the standalone divider and inverse table) and `make elab` (Yosys elaboration: no
+latch, loop, undriven or multiply driven net) first, and then three targets side by
+side: `make coverage`, `make formal` (the scheduler proofs) and `make mutants` (the
+mutant table of `dv/mutants`). `make coverage` is the only test run of `make ci`. It
+runs every unit and top-level testbench once, with assertions on, random initial state
+and line, branch and cover-point coverage, merges the coverage data of all runs with
+`verilator_coverage` and checks it. It prints the line and branch figures of every RTL
+file and unit, and fails under 90 % of lines or of branches over the whole suite, when a
+run left no coverage data, and when a `cover property` of the checkers was never hit.
+Lines left out of the figures are listed with their reasons in
+`dv/coverage/exclusions.csv`. `make test` runs the same tests without coverage. Unit
+testbenches run from three random initial states, and one top-level module too. Every
+parallel step is sized from `nproc`: pytest runs `nproc` workers, each Verilator build
+compiles with a quarter of them, and the mutants run on half of them.
+
+It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Python 3.11 with
+cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and NumPy. `.ci/run`
+installs the packages and runs `make ci`. `make synth` runs the synthesis and timing, and
+`make pnr PNR_UNIT=<run>` lays out one unit or piece with the OpenROAD flow on ASAP7
+(`syn/README.rst` lists the runs and their parameters). Neither is part of `make ci`.
 
 ## Measured results
 
