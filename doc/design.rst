@@ -249,11 +249,17 @@ A split sends the buffer back to the scheduler for the odd pass, after
 which the search runs again at Q = 2. A found peak goes to the gather
 (``mcf_acquisition_gather``), which reads the 2QM + 3 Q-grid bins around
 each pilot through the buffer's second read port, aligns them to the
-largest tag of the triple, and forms the three windowed bins with six copies
-of the combiner's tap arithmetic. Search and gather can work on two
+largest tag of the triple, and forms the three windowed bins with one I and
+Q pair of the combiner's tap arithmetic. The pair takes the lower, peak and
+upper side in turn, three cycles per triple, which is still faster than the
+estimator's one triple in four cycles. A pilot's window is held until its
+upper side is done, so a pilot of only two words waits one cycle before its
+reads to keep the next pilot from replacing it. Search and gather can work on two
 different buffers at once. For 17 pilots, D = 8 and N = 256 with the Hanning
-window an attempt takes 391 cycles from the end of the Q = 1 pass to the
-write-back, and about 1,130 cycles when it needs the odd pass.
+window an attempt took 391 cycles from the end of the Q = 1 pass to the
+write-back, and about 1,130 cycles when it needed the odd pass. These figures
+were measured before the gather's taps were shared and have not been taken
+again.
 
 Fine estimator
 --------------
@@ -280,11 +286,12 @@ first and last beats. Triples wait in two RAMs with room for two records, so
 the output is never stalled.
 
 ``mcf_track_loop`` holds the channel states and the PI contexts of all 16
-channels in flops. An estimate is checked against generation, epoch and
-state in the cycle it arrives, and an epoch raise that the loop has issued
-counts as done even before the derotator shows it. Accepted estimates wait
-in a four-entry queue for one sequential datapath with registered
-multiplies, which writes the NCO and RESULT 2 nine cycles later. The loop is
+channels in flops. Estimates wait in a four-entry queue for one sequential
+datapath with registered multiplies. Each estimate is decided once, in the commit step nine
+cycles after it leaves the queue, against the generation, epoch and state of
+that cycle, and its NCO write, RESULT 2, lock counts and state change all
+follow that one decision. An epoch raise counts from the cycle it is issued,
+whether the loop's own or an apply's, before the derotator shows it. The loop is
 the only writer of the derotator's estimate port, so a write-back, a loop
 update and a loss of lock can never meet there.
 
