@@ -132,6 +132,11 @@ Weaknesses found by review, probes or reasoning
      - When abc finds a failure in the scheduler proof, SymbiYosys's trace
        conversion has crashed in probes, so a real failure shows as ERROR
        without a counterexample. It still fails ``make formal``.
+   * - Mutant M22 waived
+     - The reset value of the reorder's read slot is never read before it is
+       loaded, so the mutant is equivalent, but eqy's partitioning does not
+       find the invariant it needs (``dv/mutants/waivers.csv``). M40, M43 and
+       M44 survive their test and are proved equivalent by eqy.
    * - Macro pin polarity
      - The register file macros' views don't state whether their write
        enable, read enable and write mask are active high. The wrapper and
