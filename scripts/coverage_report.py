@@ -175,7 +175,7 @@ def main():
     built = set()
     for listing in build.glob("models/*/*__verFiles.dat"):
         for match in re.finditer(r'^S .*"([^"]+)"$', listing.read_text(), re.MULTILINE):
-            if Path(match.group(1)).resolve().parent == rtl:
+            if rtl in Path(match.group(1)).resolve().parents:
                 built.add(Path(match.group(1)).name)
     for name in sorted(listed):
         if name.endswith(".v") and name not in built:

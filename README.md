@@ -123,14 +123,15 @@ checked again by the same tests on every run.
 | FFT utilization while any job is ready, random sizes | at least 95 % | 97.8 % at full load, 99.9 % from a backlog | `make test` (`top/test_utilization`) |
 | Hanning SNIR below rectangular at zero offset, 13 dB per carrier | 1.76 dB +- 0.2 dB | 1.767 dB | `make test` (`top/test_window_loss`) |
 | Acquisition accuracy, Hanning, Q = 1, 30 dB, N = 256, 500 attempts | RMS error at most 10 % above NumPy double precision, integer offset right in 99 % | RMS 0.00570 spacings against 0.00570 (ratio 1.000), 500 of 500 right | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy as deployed: Hanning, 30 dB, N = 256, offsets over the whole range, split test on at the derived setting, 500 attempts | as above | RMS 0.00538 against 0.00538 (ratio 1.000), 500 of 500 right, 132 attempts at Q = 2 (the model 132), 0 near ties | `make test` (`top/test_acquisition`) |
 | Acquisition accuracy, Hanning, Q = 2, 100 attempts | as above | RMS 0.00532 against 0.00532, 100 of 100 | `make test` (`top/test_acquisition`) |
 | Acquisition accuracy, order 2 at Q = 1 and order 3 at Q = 2 (N = 512), 100 attempts each | as above | RMS 0.00850 and 0.00840, each equal to NumPy, 100 of 100 | `make test` (`top/test_acquisition`) |
 | FFT pipeline against `numpy.fft`, 256 to 2,048 points and doubled-size halves | at least 80 dB (unit budget) | 86.9 dB worst (low-level input), 94 dB typical | `make test` (`units/fft`) |
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
 | Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
 | Mutants, 38 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 33 killed, 3 proved equivalent (eqy), 2 waived | `make mutants` |
-| Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership and queue proved unbounded, whole scheduler bounded to depth 30 | `make formal` |
-| Timing at 491.52 MHz, slow corner, before placement | no negative slack | +79.5 ps worst (acquisition gather taps), 799,507 cells, 107,300 um2 without RAM macros | `make synth` |
+| Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership and queue proved unbounded, whole scheduler bounded to depth 30, which does not reach a wait behind an analysis pass (see the known issues) | `make formal` |
+| Timing at 491.52 MHz, slow corner, before placement | no negative slack | +79.5 ps worst (acquisition gather taps), 799,507 cells, 107,300 um2 without RAM macros, from a run before the gather's taps were shared and before the RAM wrapper used the register file macros | `make synth` |
 
 Line and branch coverage is not measured for the whole suite yet, and the layout
 (`make pnr`) has not been run. See `doc/known_issues.rst`.
