@@ -129,9 +129,14 @@ checked again by the same tests on every run.
 | FFT pipeline against `numpy.fft`, 256 to 2,048 points and doubled-size halves | at least 80 dB (unit budget) | 86.9 dB worst (low-level input), 94 dB typical | `make test` (`units/fft`) |
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
 | Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
-| Mutants, 38 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 33 killed, 3 proved equivalent (eqy), 2 waived | `make mutants` |
+| Mutants, 42 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 35 killed, 6 proved equivalent (eqy), 1 waived | `make mutants` |
+| Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,429 of 1,431), 99.2 % of branches (1,222 of 1,232) | `make coverage` |
+| Cover points of the test plan in the bound checkers | every one hit | 126 of 126 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership and queue proved unbounded, whole scheduler bounded to depth 30, which does not reach a wait behind an analysis pass (see the known issues) | `make formal` |
 | Timing at 491.52 MHz, slow corner, before placement | no negative slack | +79.5 ps worst (acquisition gather taps), 799,507 cells, 107,300 um2 without RAM macros, from a run before the gather's taps were shared and before the RAM wrapper used the register file macros | `make synth` |
 
-Line and branch coverage is not measured for the whole suite yet, and the layout
-(`make pnr`) has not been run. See `doc/known_issues.rst`.
+`make ci` took 29.5 minutes from a fresh clone on an 8-core machine (`.ci/run`, with one
+extra formal run and two mutant runs of our own beside it at the start). It has not been
+timed on two cores. The layout (`make pnr`) has signed off only the first FFT stage so far,
+in a run outside the target, and the gate-level run is not built. See
+`doc/known_issues.rst`.
