@@ -15,14 +15,13 @@ Release checks not complete
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Only the first FFT stage with its rotator has been laid out, with
-       the flow settings of ``make pnr`` but from its own copy of the
-       configuration, and it signs off at both corners once timed against
-       ``syn/pnr/constraints.sdc`` (``syn/README.rst``, Layout). The
-       track_capture run had not finished routing, the retention run
-       stopped on hold in clock tree synthesis before the constraint file
-       took its reference pin, and the other runs of the list have not run.
-       A 15,000-cell run took 80 minutes on a loaded machine.
+     - Only the first FFT stage with its rotator has signed off
+       (``make pnr PNR_UNIT=first_stage``, ``syn/README.rst``, Layout). The
+       track_capture run did not finish routing, a retention run stopped on
+       hold in clock tree synthesis before the constraint file took its
+       reference pin, and a later retention run was still in global routing
+       with congestion when work stopped. The other runs of the list have not
+       run. The first stage took 40 minutes on three cores.
    * - Units with no layout run in the list
      - The window combiner beyond one of its tap combinations (55,000
        cells, no size parameter), the fine estimator (50,000 cells, no size

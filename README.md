@@ -133,10 +133,11 @@ checked again by the same tests on every run.
 | Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,429 of 1,431), 99.2 % of branches (1,222 of 1,232) | `make coverage` |
 | Cover points of the test plan in the bound checkers | every one hit | 126 of 126 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership and queue proved unbounded, whole scheduler bounded to depth 30, which does not reach a wait behind an analysis pass (see the known issues) | `make formal` |
+| Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
 | Timing at 491.52 MHz, slow corner, before placement | no negative slack | +79.5 ps worst (acquisition gather taps), 799,507 cells, 107,300 um2 without RAM macros, from a run before the gather's taps were shared and before the RAM wrapper used the register file macros | `make synth` |
 
 `make ci` took 29.5 minutes from a fresh clone on an 8-core machine (`.ci/run`, with one
 extra formal run and two mutant runs of our own beside it at the start). It has not been
-timed on two cores. The layout (`make pnr`) has signed off only the first FFT stage so far,
-in a run outside the target, and the gate-level run is not built. See
+timed on two cores. The layout (`make pnr`) has signed off only the first FFT stage so far, and the
+gate-level run is not built. See
 `doc/known_issues.rst`.
