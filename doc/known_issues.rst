@@ -39,8 +39,9 @@ Release checks not complete
        +390.0 ps), and the tiled u_retention maps to 14,462 cells against
        2,810 before.
    * - Time of ``make ci`` on two cores
-     - Not measured. The CPU time of one run on three loaded cores gives
-       an estimate of 60 to 75 minutes on a quiet two-core machine.
+     - Not measured. One run under ``taskset -c 0,1`` had passed lint, elab
+       and formal and was still in its tests and mutants after 41 minutes
+       when it was stopped. On eight cores ``make ci`` took 29 minutes.
 
 Targets and aims not met
 ------------------------
