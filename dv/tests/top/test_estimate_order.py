@@ -366,6 +366,20 @@ class LoopTrials:
         return symbol.start_cycle
 
 
+async def start_channel(dut, seed):
+    """Channel 0 at 256 points and 122.88 Msps with LOCK_COUNT 1, checked in order."""
+    env = TopEnv(dut, seed=seed)
+    rng = np.random.default_rng(seed)
+    await env.start()
+    plan = default_plan(rng, rate=FULL_RATE, prefix=16)
+    plan.lock_count = 1
+    tracked = TrackedChannel(env, 0, plan, rng)
+    await env.configure(0, plan.setup())
+    env.scoreboard.set_mode(0, "order")
+    await env.load_credit(0, 8)
+    return env, tracked, LoopTrials(env, tracked)
+
+
 @cocotb.test(**watchdog(1_500_000))
 async def estimate_meets_apply(dut):
     """A 256-point channel at 122.88 Msps with LOCK_COUNT 1. For each offset, tracking symbol A
@@ -376,16 +390,7 @@ async def estimate_meets_apply(dut):
     lock). RESULT 2, STALE_GENERATION, STALE_EPOCH, LOCK_LOSS, EVENT.LOCKED and LOCK_LOST,
     STATUS.STATE and the NCO word that B's job takes (NCO_CURRENT and B's bins) must together
     give exactly one outcome that the rule allows at the measured offset."""
-    env = TopEnv(dut, seed=87)
-    rng = np.random.default_rng(87)
-    await env.start()
-    plan = default_plan(rng, rate=FULL_RATE, prefix=16)
-    plan.lock_count = 1
-    tracked = TrackedChannel(env, 0, plan, rng)
-    await env.configure(0, plan.setup())
-    env.scoreboard.set_mode(0, "order")
-    await env.load_credit(0, 8)
-    trials = LoopTrials(env, tracked)
+    env, tracked, trials = await start_channel(dut, 87)
     faults = []
 
     tracked.set_offset(1.3)
@@ -443,16 +448,7 @@ async def estimate_meets_disable(dut):
     timed so that its acceptance comes that many cycles after A's record's last beat. The
     outcome (STALE_GENERATION, STALE_EPOCH, LOCK_LOSS, RESULT 2, STATE, events) must be one
     that the rule allows. The channel is then enabled again, acquires and locks."""
-    env = TopEnv(dut, seed=88)
-    rng = np.random.default_rng(88)
-    await env.start()
-    plan = default_plan(rng, rate=FULL_RATE, prefix=16)
-    plan.lock_count = 1
-    tracked = TrackedChannel(env, 0, plan, rng)
-    await env.configure(0, plan.setup())
-    env.scoreboard.set_mode(0, "order")
-    await env.load_credit(0, 8)
-    trials = LoopTrials(env, tracked)
+    env, tracked, trials = await start_channel(dut, 88)
     trials.watch = BusWatch(dut)
     trials.watch.start()
     await env.write(REG_IRQ_ENABLE, tm.EVENT_COMMIT_ACCEPTED)

@@ -9,4 +9,3 @@ from top_groups import ACQUISITION_PARTS, GROUPS, run_module
 @pytest.mark.parametrize("module", GROUPS["acquisition"])
 def test_top(module, part):
     run_module("acquisition", module, part=(part, ACQUISITION_PARTS[part]))
-

@@ -2,7 +2,7 @@
 
 import pytest
 
-from top_groups import GROUPS, INITIAL_STATE_SEEDS, SEEDED_GROUP, SEEDED_MODULE, run_module, run_seeded
+from top_groups import GROUPS, INITIAL_STATE_SEEDS, SEEDED_GROUP, SEEDED_MODULE, run_module
 
 
 @pytest.mark.parametrize("module", GROUPS["demodulator"])
@@ -12,4 +12,4 @@ def test_top(module):
 
 @pytest.mark.parametrize("seed", INITIAL_STATE_SEEDS)
 def test_top_initial_state(seed):
-    run_seeded(SEEDED_GROUP, SEEDED_MODULE, seed)
+    run_module(SEEDED_GROUP, SEEDED_MODULE, seed=seed)

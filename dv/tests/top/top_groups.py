@@ -49,12 +49,8 @@ SEEDED_MODULE = "test_mixed_sizes"
 INITIAL_STATE_SEEDS = (5, 23, 41)
 
 
-def run_module(group, module, part=None):
+def run_module(group, module, part=None, seed=None):
+    """Run one module of a group in the shared model, optionally one part of its tests or
+    from the random initial state of seed."""
     cocotb_build.run(f"top_{group}", "mcf_top", cocotb_build.filelist("mcf_top"), [module], HERE,
-                     part=part)
-
-
-def run_seeded(group, module, seed):
-    """Run one module of a group from the random initial state of seed, in the group's model."""
-    cocotb_build.run(f"top_{group}", "mcf_top", cocotb_build.filelist("mcf_top"), [module], HERE,
-                     seed=seed)
+                     seed=seed, part=part)
