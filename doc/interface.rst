@@ -992,6 +992,11 @@ Global registers
      - PERF_BUSY
      - RO
      - Cycles in which the FFT took an input word
+   * - 0x0028
+     - VERSION
+     - RO
+     - [7:0] MINOR, [15:8] MAJOR, [31:16] BLOCK. Reads 0x4D430100, which
+       is block 0x4D43 at version 1.0.
 
 The performance counters wrap at 2^32. The FFT utilization is
 PERF_BUSY / PERF_READY.

@@ -106,6 +106,9 @@ module mcf_registers #(
   localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
   localparam ACQ_RESULT_ADDRESS_W = INDEX_W + 1;
   localparam [31:0] ID_VALUE = 32'h4D434601;
+  localparam [15:0] VERSION_BLOCK = 16'h4D43;
+  localparam [7:0] VERSION_MAJOR = 8'd1;
+  localparam [7:0] VERSION_MINOR = 8'd0;
   localparam integer GRANULE_TOTAL = INPUT_WORDS / `MCF_GRANULE_WORDS;
   localparam [9:0] TOTAL_GRANULES = GRANULE_TOTAL[9:0];
   localparam [7:0] CHANNEL_COUNT = NUM_CHANNELS[7:0];
@@ -128,6 +131,7 @@ module mcf_registers #(
   localparam [5:0] WORD_RESERVE_TIMEOUT = 6'd7;
   localparam [5:0] WORD_PERF_READY = 6'd8;
   localparam [5:0] WORD_PERF_BUSY = 6'd9;
+  localparam [5:0] WORD_VERSION = 6'd10;
 
   // Channel words handled here
   localparam [5:0] WORD_COMMIT = 6'd10;
@@ -213,7 +217,7 @@ module mcf_registers #(
   wire write_channel_valid = ({4'd0, write_address[11:8]} < CHANNEL_COUNT);
 
   wire write_global = (write_block == BLOCK_GLOBAL) && (write_address[11:8] == 4'd0)
-      && (write_word <= WORD_PERF_BUSY);
+      && (write_word <= WORD_VERSION);
   wire write_channel_block = (write_block == BLOCK_CHANNEL) && write_channel_valid
       && ((write_word <= WORD_CREDIT_ADD)
       || ((write_word >= WORD_RESULT) && (write_word <= WORD_LAST_COUNTER)));
@@ -255,7 +259,7 @@ module mcf_registers #(
   wire read_channel_valid = ({4'd0, read_address[11:8]} < CHANNEL_COUNT);
 
   wire read_global = (read_block == BLOCK_GLOBAL) && (read_address[11:8] == 4'd0)
-      && (read_word <= WORD_PERF_BUSY);
+      && (read_word <= WORD_VERSION);
   wire read_result = (read_block == BLOCK_CHANNEL) && read_channel_valid
       && (read_word >= WORD_RESULT) && (read_word < WORD_COUNTER);
   wire read_channel_block = (read_block == BLOCK_CHANNEL) && read_channel_valid
@@ -660,6 +664,7 @@ module mcf_registers #(
       WORD_RESERVE_TIMEOUT: global_select = {16'd0, reserve_timeout_reg};
       WORD_PERF_READY: global_select = perf_ready_reg;
       WORD_PERF_BUSY: global_select = perf_busy_reg;
+      WORD_VERSION: global_select = {VERSION_BLOCK, VERSION_MAJOR, VERSION_MINOR};
       default: global_select = 32'd0;
     endcase
   end

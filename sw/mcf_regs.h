@@ -13,8 +13,18 @@
 #define MCF_RESERVE_TIMEOUT        0x001Cu
 #define MCF_PERF_READY             0x0020u
 #define MCF_PERF_BUSY              0x0024u
+#define MCF_VERSION                0x0028u
 
 #define MCF_ID_VALUE               0x4D434601u
+
+/* VERSION fields */
+#define MCF_VERSION_MINOR_MASK     0x000000FFu
+#define MCF_VERSION_MINOR_SHIFT    0
+#define MCF_VERSION_MAJOR_MASK     0x0000FF00u
+#define MCF_VERSION_MAJOR_SHIFT    8
+#define MCF_VERSION_BLOCK_MASK     0xFFFF0000u
+#define MCF_VERSION_BLOCK_SHIFT    16
+#define MCF_VERSION_VALUE          0x4D430100u
 
 /* PARAMS fields */
 #define MCF_PARAMS_CHANNELS_MASK   0x000000FFu

@@ -64,6 +64,7 @@ GLOBAL_REGISTERS = [
     (0x1C, "RESERVE_TIMEOUT", "RW", 4, 0xFFFF),
     (0x20, "PERF_READY", "RO", 0, 0),
     (0x24, "PERF_BUSY", "RO", 0, 0),
+    (0x28, "VERSION", "RO", 0x4D430100, 0),
 ]
 
 CHANNEL_REGISTERS = [
@@ -110,7 +111,7 @@ def register_map():
 def unmapped_addresses():
     """Holes of the map: global block tail, channel and table block tails, and the space above."""
     mapped = {entry[0] for entry in register_map()}
-    addresses = list(range(0x28, 0x100, 4)) + [0x100, 0x400, 0x800, 0xFFC]
+    addresses = list(range(0x2C, 0x100, 4)) + [0x100, 0x400, 0x800, 0xFFC]
     for c in range(NUM_CHANNELS):
         addresses += [channel_base(c) + offset for offset in range(0x54, 0x60, 4)]
         addresses += [channel_base(c) + offset for offset in (0xC8, 0xCC, 0xE0, 0xFC)]
@@ -298,7 +299,7 @@ async def unmapped_addresses_slverr(dut):
         if response != SLVERR:
             faults.append(f"read of {address:#06x} answered {response}")
     # Partial strobes and the unaligned bytes of a hole answer SLVERR too
-    for address in (0x0028, channel_base(3) + 0x54):
+    for address in (0x002C, channel_base(3) + 0x54):
         if await host.write_lane(address, 2, 0xFF) != SLVERR:
             faults.append(f"byte write to {address + 2:#06x} not SLVERR")
 

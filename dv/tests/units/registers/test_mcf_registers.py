@@ -15,6 +15,7 @@ from registers_env import (
     EVENT_ACQ_FAILED, EVENT_COMMIT_ACCEPTED, EVENT_COMMIT_REJECTED, EVENT_ERROR, EVENT_LOCK_LOST,
     EVENT_LOCKED, FREE_GRANULES, ID, ID_VALUE, IRQ_ENABLE, IRQ_STATUS, NCO_CURRENT,
     NCO_FREQUENCY, NUM_CHANNELS, NUM_RETENTION, PARAMS, PERF_BUSY, PERF_READY, PREFIX, RATE,
+    VERSION, VERSION_VALUE,
     REASON_DRAINING, REASON_MEMORY, REASON_NONE, REASON_PENDING, REASON_RANGE, REASON_RATE,
     RESERVE_TIMEOUT, RESULT, RING, SHADOW_MASKS, STATE_LOCKED, STATUS, STATUS_CHECKING,
     STATUS_DRAINING, STATUS_ENABLED, STATUS_PENDING, STATUS_REASON_SHIFT, STATUS_STATE_SHIFT,
@@ -156,6 +157,7 @@ async def test_header_matches_map(dut):
         "MCF_IRQ_STATUS": IRQ_STATUS, "MCF_FREE_GRANULES": FREE_GRANULES,
         "MCF_TOTAL_RATE": TOTAL_RATE, "MCF_RESERVE_TIMEOUT": RESERVE_TIMEOUT,
         "MCF_PERF_READY": PERF_READY, "MCF_PERF_BUSY": PERF_BUSY, "MCF_ID_VALUE": ID_VALUE,
+        "MCF_VERSION": VERSION, "MCF_VERSION_VALUE": VERSION_VALUE,
         "MCF_CH_CONFIG": CONFIG, "MCF_CH_PREFIX": PREFIX, "MCF_CH_RATE": RATE,
         "MCF_CH_DEPTH": DEPTH, "MCF_CH_ACQ_CONFIG": ACQ_CONFIG,
         "MCF_CH_ACQ_THRESHOLD": ACQ_THRESHOLD, "MCF_CH_TRACK_CONFIG": TRACK_CONFIG,
@@ -198,6 +200,7 @@ async def test_reset_values(dut):
         ID: ID_VALUE, PARAMS: NUM_CHANNELS | (NUM_RETENTION << 8) | (TOTAL_GRANULES << 16),
         CONTROL: 0, IRQ_ENABLE: 0, IRQ_STATUS: 0, FREE_GRANULES: TOTAL_GRANULES,
         TOTAL_RATE: 0, RESERVE_TIMEOUT: RESERVE_TIMEOUT_RESET, PERF_READY: 0, PERF_BUSY: 0,
+        VERSION: VERSION_VALUE,
     }
     for address, value in expected_globals.items():
         got = await env.read_ok(address)
@@ -263,7 +266,8 @@ async def test_register_access(dut):
     assert int(dut.tracking_config.value) == 0
 
     # Read-only and write-only registers
-    read_only_global = [ID, PARAMS, IRQ_STATUS, FREE_GRANULES, TOTAL_RATE, PERF_READY, PERF_BUSY]
+    read_only_global = [ID, PARAMS, IRQ_STATUS, FREE_GRANULES, TOTAL_RATE, PERF_READY, PERF_BUSY,
+                        VERSION]
     for address in read_only_global:
         before = await env.read_ok(address)
         await env.write_ok(address, rng.getrandbits(32))
@@ -375,7 +379,7 @@ async def test_register_access(dut):
                 f"RESULT {index} of channel {channel} reads 0x{got:x}"
 
 
-UNMAPPED_FIXED = [0x0028, 0x002C, 0x0FFC, 0x0100, 0x0800] + \
+UNMAPPED_FIXED = [0x002C, 0x0030, 0x0FFC, 0x0100, 0x0800] + \
     [channel_address(c, o) for c in (0, 7, 15) for o in (0x54, 0x58, 0x5C, 0xC8, 0xFC)] + \
     [0x2000 + 0x100 * c + o for c in (0, 9, 15) for o in (0xC0, 0xC4, 0xFC)] + \
     [0x3000, 0x3028, 0x4000, 0x5128, 0x8000, 0xF02C, 0xFFFC]
@@ -385,7 +389,7 @@ def mapped(address):
     address &= 0xFFFC
     block, channel, offset = address >> 12, (address >> 8) & 0xF, address & 0xFF
     if block == 0:
-        return channel == 0 and offset <= 0x24
+        return channel == 0 and offset <= VERSION
     if block == 1:
         return channel < NUM_CHANNELS and (offset <= CREDIT_ADD or 0x60 <= offset <= 0xC4)
     if block == 2:
@@ -408,7 +412,7 @@ async def test_unmapped_slverr(dut):
 
     async def snapshot():
         values = {}
-        for address in list(range(0, 0x28, 4)):
+        for address in list(range(0, VERSION + 4, 4)):
             values[address] = await env.read_ok(address)
         for channel in (0, 7, 15):
             for offset in list(range(0, 0x50, 4)) + list(range(0x80, 0xC8, 4)):
