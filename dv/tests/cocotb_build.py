@@ -7,6 +7,7 @@ it), and MCF_BUILD_TAG keeps such builds apart from the normal ones.
 import fcntl
 import hashlib
 import os
+import shutil
 from pathlib import Path
 
 import cocotb_tools.runner
@@ -57,6 +58,14 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 # -O1, and the simulation gains nothing from optimizing it. Verilator's generated
 # makefile takes the levels from these make variables.
 os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Every model compiles the same Verilator runtime, and the mutant models of one
+# unit differ in a few generated files, so the compiler goes through ccache
+# where it is installed. The cache lives in build/ccache.
+if shutil.which("ccache"):
+    os.environ["MAKEFLAGS"] += " OBJCACHE=ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
 
 
 def filelist(*names):

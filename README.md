@@ -101,7 +101,9 @@ compiles with a quarter of them, and the mutants run on half of them.
 
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Python 3.11 with
 cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and NumPy. `.ci/run`
-installs the packages and runs `make ci`. `make synth` runs the synthesis and timing, and
+installs the packages and runs `make ci`. Where ccache is installed (`.ci/run` installs
+it), every Verilator build compiles through it, with the cache in `build/ccache`, so the
+Verilator runtime is compiled once and a mutant rebuilds only the files its fault changes. `make synth` runs the synthesis and timing, and
 `make pnr PNR_UNIT=<run>` lays out one unit or piece with the OpenROAD flow on ASAP7
 (`syn/README.rst` lists the runs and their parameters). Neither is part of `make ci`.
 
