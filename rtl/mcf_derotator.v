@@ -43,7 +43,11 @@ module mcf_derotator #(
     input wire [  `MCF_CHANNEL_W-1:0] epoch_raise_channel,
 
     output wire [NUM_CHANNELS*`MCF_FREQUENCY_W-1:0] channel_frequency,
-    output wire [    NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch
+    output wire [    NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch,
+
+    // Tracking record job reading its channel's epoch
+    output wire                      tracking_start_valid,
+    output wire [`MCF_CHANNEL_W-1:0] tracking_start_channel
 );
 
   // Stage numbers count cycles after the feed word
@@ -151,6 +155,8 @@ module mcf_derotator #(
       .channel_epoch          (channel_epoch),
       .stamp_frequency        (stamp_frequency),
       .stamp_epoch            (stamp_epoch),
+      .tracking_start_valid   (tracking_start_valid),
+      .tracking_start_channel (tracking_start_channel),
       .phase_even             (phase_even),
       .phase_odd              (phase_odd)
   );

@@ -55,6 +55,10 @@ module mcf_ingress #(
     output reg  [ `MCF_DESC_W-1:0] symbol_descriptor,
     input  wire [NUM_CHANNELS-1:0] queue_full,
 
+    // Tracking symbol posted, in step with apply_valid
+    output wire                      tracking_post_valid,
+    output wire [`MCF_CHANNEL_W-1:0] tracking_post_channel,
+
     // Ring release by the feeder
     input wire                      release_valid,
     input wire [`MCF_CHANNEL_W-1:0] release_channel,
@@ -479,6 +483,9 @@ module mcf_ingress #(
     b_start_time_reg <= beat_start_time;
     b_last_time_reg <= a_time_reg;
   end
+
+  assign tracking_post_valid = b_post_reg && b_descriptor_reg[`MCF_DESC_TYPE] == `MCF_TYPE_TRACKING;
+  assign tracking_post_channel = b_channel_reg;
 
   // Stage C: beat peak and symbol period
   reg                    c_useful_reg;

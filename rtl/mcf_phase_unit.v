@@ -45,6 +45,10 @@ module mcf_phase_unit #(
     output reg [`MCF_FREQUENCY_W-1:0] stamp_frequency,
     output reg [    `MCF_EPOCH_W-1:0] stamp_epoch,
 
+    // Tracking record job reading its channel's epoch
+    output wire                      tracking_start_valid,
+    output wire [`MCF_CHANNEL_W-1:0] tracking_start_channel,
+
     // Phases of samples 0 and 1 of the word fed six cycles earlier
     output reg [`MCF_FREQUENCY_W-1:0] phase_even,
     output reg [`MCF_FREQUENCY_W-1:0] phase_odd
@@ -80,6 +84,7 @@ module mcf_phase_unit #(
 
   // Job capture
   reg            job_record_reg;
+  reg            job_tracking_reg;
   reg            job_odd_reg;
   reg            job_copy_reg;
   reg [  BW-1:0] job_buffer_reg;
@@ -92,6 +97,7 @@ module mcf_phase_unit #(
   always @(posedge clk) begin
     if (feed_valid && feed_first) begin
       job_record_reg      <= feed_job[`MCF_JOB_KIND] == `MCF_KIND_RECORD;
+      job_tracking_reg    <= feed_job[`MCF_JOB_TYPE] == `MCF_TYPE_TRACKING;
       job_odd_reg         <= feed_job[`MCF_JOB_PASS] == `MCF_PASS_ODD;
       job_copy_reg        <= feed_job[`MCF_JOB_COPY];
       job_buffer_reg      <= feed_job[`MCF_JOB_BUFFER];
@@ -154,6 +160,9 @@ module mcf_phase_unit #(
 
   // Job start values
   wire take = start_stage1_reg && job_record_reg;
+
+  assign tracking_start_valid   = take && job_tracking_reg;
+  assign tracking_start_channel = job_channel_reg;
   wire [FW-1:0] half_bin_step = {{(FW - 1) {1'b0}}, 1'b1} << (5'd23 - {3'd0, job_size_reg});
   wire [FW-1:0] analysis_frequency = job_odd_reg ? half_bin_step : {FW{1'b0}};
   wire [FW-1:0] record_frequency = context_pending ? context_pending_value : context_frequency;

@@ -52,5 +52,6 @@ rtl/mcf_estimator_accumulate.v
 rtl/mcf_fine_estimator.v
 rtl/mcf_track_capture.v
 rtl/mcf_track_loop.v
+rtl/mcf_track_stale.v
 rtl/mcf_fft.v
 rtl/mcf_top.v

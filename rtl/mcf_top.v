@@ -188,6 +188,19 @@ module mcf_top #(
   wire [     NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch;
   wire [NUM_CHANNELS*`MCF_GENERATION_W-1:0] channel_generation;
 
+  // Tracking records in flight and their stale marks
+  wire                                      tracking_post_valid;
+  wire [                            CW-1:0] tracking_post_channel;
+  wire                                      tracking_start_valid;
+  wire [                            CW-1:0] tracking_start_channel;
+  wire                                      pass_valid;
+  wire [                            CW-1:0] pass_channel;
+  wire                                      pass_captured;
+  wire                                      decision_valid;
+  wire [                            CW-1:0] decision_channel;
+  wire [                  NUM_CHANNELS-1:0] oldest_stale_generation;
+  wire [                  NUM_CHANNELS-1:0] oldest_stale_epoch;
+
   // Pilot tables and settings for acquisition and tracking
   wire                                      table_read_valid;
   wire                                      table_read_ready;
@@ -309,43 +322,45 @@ module mcf_top #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .INPUT_WORDS (INPUT_WORDS)
   ) u_ingress (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_axis_tvalid       (s_axis_tvalid),
-      .s_axis_tready       (s_axis_tready),
-      .s_axis_tdata        (s_axis_tdata),
-      .s_axis_tdest        (s_axis_tdest),
-      .s_axis_tuser        (s_axis_tuser),
-      .time_now            (time_now),
-      .commit_valid        (commit_valid),
-      .commit_channel      (commit_channel),
-      .commit_config       (commit_config),
-      .commit_granules     (commit_granules),
-      .commit_new_ring     (commit_new_ring),
-      .commit_immediate    (commit_immediate),
-      .commit_ready        (commit_ready),
-      .free_granules       (free_granules),
-      .slot_draining       (slot_draining),
-      .apply_valid         (apply_valid),
-      .apply_channel       (apply_channel),
-      .channel_enable      (channel_enable),
-      .channel_mode        (channel_mode),
-      .channel_generation  (channel_generation),
-      .memory_write_valid  (memory_write_valid),
-      .memory_write_address(memory_write_address),
-      .memory_write_data   (memory_write_data),
-      .chain_write_valid   (chain_write_valid),
-      .chain_write_granule (chain_write_granule),
-      .chain_write_next    (chain_write_next),
-      .symbol_valid        (symbol_valid),
-      .symbol_descriptor   (symbol_descriptor),
-      .queue_full          (queue_full),
-      .release_valid       (release_valid),
-      .release_channel     (release_channel),
-      .release_slot        (release_slot),
-      .release_granules    (release_granules),
-      .event_valid         (ingress_event_valid),
-      .event_channel       (ingress_event_channel)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axis_tvalid        (s_axis_tvalid),
+      .s_axis_tready        (s_axis_tready),
+      .s_axis_tdata         (s_axis_tdata),
+      .s_axis_tdest         (s_axis_tdest),
+      .s_axis_tuser         (s_axis_tuser),
+      .time_now             (time_now),
+      .commit_valid         (commit_valid),
+      .commit_channel       (commit_channel),
+      .commit_config        (commit_config),
+      .commit_granules      (commit_granules),
+      .commit_new_ring      (commit_new_ring),
+      .commit_immediate     (commit_immediate),
+      .commit_ready         (commit_ready),
+      .free_granules        (free_granules),
+      .slot_draining        (slot_draining),
+      .apply_valid          (apply_valid),
+      .apply_channel        (apply_channel),
+      .channel_enable       (channel_enable),
+      .channel_mode         (channel_mode),
+      .channel_generation   (channel_generation),
+      .memory_write_valid   (memory_write_valid),
+      .memory_write_address (memory_write_address),
+      .memory_write_data    (memory_write_data),
+      .chain_write_valid    (chain_write_valid),
+      .chain_write_granule  (chain_write_granule),
+      .chain_write_next     (chain_write_next),
+      .symbol_valid         (symbol_valid),
+      .symbol_descriptor    (symbol_descriptor),
+      .queue_full           (queue_full),
+      .tracking_post_valid  (tracking_post_valid),
+      .tracking_post_channel(tracking_post_channel),
+      .release_valid        (release_valid),
+      .release_channel      (release_channel),
+      .release_slot         (release_slot),
+      .release_granules     (release_granules),
+      .event_valid          (ingress_event_valid),
+      .event_channel        (ingress_event_channel)
   );
 
   mcf_ram_1r1w #(
@@ -462,7 +477,9 @@ module mcf_top #(
       .epoch_raise_valid      (epoch_raise_valid),
       .epoch_raise_channel    (epoch_raise_channel),
       .channel_frequency      (channel_frequency),
-      .channel_epoch          (channel_epoch)
+      .channel_epoch          (channel_epoch),
+      .tracking_start_valid   (tracking_start_valid),
+      .tracking_start_channel (tracking_start_channel)
   );
 
   mcf_fft u_fft (
@@ -711,7 +728,10 @@ module mcf_top #(
       .trk_upper                  (trk_upper),
       .trk_exponent               (trk_exponent),
       .trk_order                  (trk_order),
-      .trk_tag                    (trk_tag)
+      .trk_tag                    (trk_tag),
+      .pass_valid                 (pass_valid),
+      .pass_channel               (pass_channel),
+      .pass_captured              (pass_captured)
   );
 
   mcf_fine_estimator u_estimator (
@@ -760,6 +780,10 @@ module mcf_top #(
       .tracking_config         (tracking_config),
       .channel_generation      (channel_generation),
       .channel_epoch           (channel_epoch),
+      .oldest_stale_generation (oldest_stale_generation),
+      .oldest_stale_epoch      (oldest_stale_epoch),
+      .decision_valid          (decision_valid),
+      .decision_channel        (decision_channel),
       .acquired_valid          (acquired_valid),
       .acquired_channel        (acquired_channel),
       .acquired_frequency      (acquired_frequency),
@@ -785,6 +809,31 @@ module mcf_top #(
       .stale_generation_channel(stale_generation_channel),
       .lock_loss_valid         (lock_loss_valid),
       .lock_loss_channel       (lock_loss_channel)
+  );
+
+  mcf_track_stale #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_track_stale (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .post_valid             (tracking_post_valid),
+      .post_channel           (tracking_post_channel),
+      .apply_valid            (apply_valid),
+      .apply_channel          (apply_channel),
+      .start_valid            (tracking_start_valid),
+      .start_channel          (tracking_start_channel),
+      .epoch_raise_valid      (epoch_raise_valid),
+      .epoch_raise_channel    (epoch_raise_channel),
+      .estimate_write_valid   (estimate_write_valid),
+      .estimate_write_channel (estimate_write_channel),
+      .estimate_write_raise   (estimate_write_raise),
+      .pass_valid             (pass_valid),
+      .pass_channel           (pass_channel),
+      .pass_captured          (pass_captured),
+      .decision_valid         (decision_valid),
+      .decision_channel       (decision_channel),
+      .oldest_stale_generation(oldest_stale_generation),
+      .oldest_stale_epoch     (oldest_stale_epoch)
   );
 
 endmodule

@@ -41,7 +41,12 @@ module mcf_track_capture #(
     output wire        [  2*`MCF_EST_W-1:0] trk_upper,
     output wire signed [`MCF_EST_EXP_W-1:0] trk_exponent,
     output wire        [               2:0] trk_order,
-    output wire        [`MCF_EST_TAG_W-1:0] trk_tag
+    output wire        [`MCF_EST_TAG_W-1:0] trk_tag,
+
+    // Every tracking record as its first beat is seen, taken or not
+    output wire                      pass_valid,
+    output wire [`MCF_CHANNEL_W-1:0] pass_channel,
+    output wire                      pass_captured
 );
 
   localparam CW = `MCF_CHANNEL_W;
@@ -154,6 +159,10 @@ module mcf_track_capture #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire capture_overflow = capture_wanted && slot_busy_reg[write_slot_reg];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pass_valid = entry_start_reg && job_record_reg && job_type_reg == `MCF_TYPE_TRACKING;
+  assign pass_channel = job_channel_reg;
+  assign pass_captured = capture_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin

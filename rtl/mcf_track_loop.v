@@ -22,6 +22,13 @@ module mcf_track_loop #(
     input wire [NUM_CHANNELS*`MCF_GENERATION_W-1:0] channel_generation,
     input wire [NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch,
 
+    // Oldest captured record of each channel marked stale, and the decisions
+    // that take it
+    input  wire [  NUM_CHANNELS-1:0] oldest_stale_generation,
+    input  wire [  NUM_CHANNELS-1:0] oldest_stale_epoch,
+    output wire                      decision_valid,
+    output wire [`MCF_CHANNEL_W-1:0] decision_channel,
+
     // Acquisition write-back
     input wire                        acquired_valid,
     input wire [  `MCF_CHANNEL_W-1:0] acquired_channel,
@@ -285,6 +292,8 @@ module mcf_track_loop #(
   reg [SW-1:0] context_state;
   reg [GW-1:0] context_generation;
   reg [EW-1:0] context_epoch;
+  reg context_stale_generation;
+  reg context_stale_epoch;
   reg [FW-1:0] context_integral;
   reg [FW-1:0] context_output;
   reg [RUN_W-1:0] context_small_run;
@@ -299,6 +308,8 @@ module mcf_track_loop #(
     context_state = `MCF_STATE_HOST;
     context_generation = {GW{1'b0}};
     context_epoch = {EW{1'b0}};
+    context_stale_generation = 1'b0;
+    context_stale_epoch = 1'b0;
     context_integral = {FW{1'b0}};
     context_output = {FW{1'b0}};
     context_small_run = {RUN_W{1'b0}};
@@ -309,6 +320,8 @@ module mcf_track_loop #(
         context_state = channel_state[context_index*SW+:SW];
         context_generation = channel_generation[context_index*GW+:GW];
         context_epoch = channel_epoch[context_index*EW+:EW];
+        context_stale_generation = oldest_stale_generation[context_index];
+        context_stale_epoch = oldest_stale_epoch[context_index];
         context_integral = integral_reg[context_index];
         context_output = output_reg[context_index];
         context_small_run = small_run_reg[context_index];
@@ -486,8 +499,11 @@ module mcf_track_loop #(
       estimate_write_channel == op_channel_reg) ||
       (apply_raise && apply_channel == op_channel_reg) ||
       (apply_raise_reg && apply_raise_channel_reg == op_channel_reg);
-  wire stale_generation = op_generation_reg != context_generation;
-  wire stale_epoch = op_epoch_reg != context_epoch || raise_in_flight;
+  // The compares see the last few raises. A record that waited through a
+  // whole turn of the generation or epoch compares equal again, and only its
+  // stale mark tells it apart.
+  wire stale_generation = op_generation_reg != context_generation || context_stale_generation;
+  wire stale_epoch = op_epoch_reg != context_epoch || raise_in_flight || context_stale_epoch;
   wire decision_accept = !stale_generation && !stale_epoch && tracking_state(context_state);
   wire loss_commit = commit_fire && decision_accept && decision_loss_reg;
   wire update_commit = commit_fire && decision_accept && !decision_loss_reg && !decision_hold_reg;
@@ -529,6 +545,9 @@ module mcf_track_loop #(
       end
     end
   endgenerate
+
+  assign decision_valid   = commit_fire;
+  assign decision_channel = op_channel_reg;
 
   // NCO port
   always @(posedge clk) begin

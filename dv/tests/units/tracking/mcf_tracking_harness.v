@@ -1,6 +1,7 @@
 `include "mcf_defs.vh"
 
-// Tracking capture with a latency-1 position table, beside the tracking loop
+// Tracking capture with a latency-1 position table, beside the tracking loop.
+// The loop's stale marks are tied off here, mcf_stale_harness has them.
 module mcf_tracking_harness #(
     parameter NUM_CHANNELS = 16
 ) (
@@ -124,6 +125,10 @@ module mcf_tracking_harness #(
       .tracking_config         (tracking_config),
       .channel_generation      (channel_generation),
       .channel_epoch           (channel_epoch),
+      .oldest_stale_generation ({NUM_CHANNELS{1'b0}}),
+      .oldest_stale_epoch      ({NUM_CHANNELS{1'b0}}),
+      .decision_valid          (),
+      .decision_channel        (),
       .acquired_valid          (acquired_valid),
       .acquired_channel        (acquired_channel),
       .acquired_frequency      (acquired_frequency),
