@@ -295,6 +295,26 @@ whether the loop's own or an apply's, before the derotator shows it. The loop is
 the only writer of the derotator's estimate port, so a write-back, a loop
 update and a loss of lock can never meet there.
 
+The generation is two bits and the epoch four, and a record can wait without
+bound, for example while its channel withholds credits and the host keeps
+committing. After four applies or sixteen raises its fields would compare
+equal again, so ``mcf_track_stale`` marks such records instead of widening
+the fields. Each channel has a count of its tracking records between the
+ingress post and the capture, a second count of those between the derotator's
+epoch read and the capture, and a third of the records the capture took and
+the loop has not decided yet. A raise makes every record in flight stale,
+which for a count means setting its stale count to its record count. Records
+of one channel move in order, so the stale ones are always the oldest, and
+the record that leaves a count takes its mark from whether that count's
+stale part is empty. The capture splits the counts because a record it does
+not take leaves ahead of older ones still in the estimator. A stale record
+that enters the third count marks every older one there too, since they were
+in flight at the same raise. The loop drops a marked record as stale even
+when its fields compare equal, and the compares still decide for the last
+few raises, so the windows of the specification are those of the compares.
+No apply or raise ever waits for records in flight. The counts take about
+36 flops per channel, and the checker keeps a twin with one bit per record.
+
 Formal proofs
 -------------
 

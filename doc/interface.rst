@@ -788,11 +788,17 @@ its channel is in automatic mode as the record's first beat leaves, with the
 channel's active P_t and positions at that time. A record whose positions
 changed since its start mark is then dropped by the generation check below.
 
-Estimates are taken in the order their records left. An estimate is dropped
-if its record's generation is not the channel's current one (STALE_GENERATION
-counts), else if its epoch is not the channel's current one (STALE_EPOCH
-counts), else without a count if the channel is neither tracking nor locked.
-When these are checked is given in `Estimates and channel events`_.
+Estimates are taken in the order their records left. An estimate is stale
+by generation if a commit was applied to its channel after its record's start
+mark (STALE_GENERATION counts), else stale by epoch if the channel's epoch
+was raised after its record's job was started (STALE_EPOCH counts), else it
+is dropped without a count if the channel is neither tracking nor locked.
+This holds for any number of applies and raises and however long the record
+waited, and records in flight never hold back an apply or a raise. For
+example, a channel that withholds credits while its host applies five
+commits keeps its queued tracking records, and when the credits return each
+of their estimates counts STALE_GENERATION. When the checks are made is given
+in `Estimates and channel events`_.
 
 The loop works in NCO frequency words. With f_j the frequency in the
 record's job and F the loop output,
@@ -847,10 +853,10 @@ outcomes, taken in order:
      - Taken when
      - Effects
    * - Stale by generation
-     - The record's generation is not the channel's
+     - A commit was applied to the channel after the record's start mark
      - STALE_GENERATION counts, nothing else
    * - Stale by epoch
-     - The record's epoch is not the channel's
+     - The channel's epoch was raised after the record's job was started
      - STALE_EPOCH counts, nothing else
    * - Dropped
      - The channel is neither tracking nor locked, or W = 0 without a loss
