@@ -796,9 +796,10 @@ is dropped without a count if the channel is neither tracking nor locked.
 This holds for any number of applies and raises and however long the record
 waited, and records in flight never hold back an apply or a raise. For
 example, a channel that withholds credits while its host applies five
-commits keeps its queued tracking records, and when the credits return each
-of their estimates counts STALE_GENERATION. When the checks are made is given
-in `Estimates and channel events`_.
+commits keeps its queued tracking records, and when the credits return the
+estimate of every record whose start mark came before the last of those
+applies counts STALE_GENERATION. When the checks are made is given in `Estimates and
+channel events`_.
 
 The loop works in NCO frequency words. With f_j the frequency in the
 record's job and F the loop output,
