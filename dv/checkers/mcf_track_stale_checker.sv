@@ -1,8 +1,6 @@
 `include "mcf_defs.vh"
 
-// Assertions of the stale marks, bound to every mcf_track_stale. A twin keeps
-// one stale bit per record in flight, oldest first, and the counts must give
-// the same mark to every record that leaves.
+// Assertions of the stale marks, bound to every mcf_track_stale
 module mcf_track_stale_checker #(
     parameter NUM_CHANNELS = 16
 ) (
@@ -51,7 +49,8 @@ module mcf_track_stale_checker #(
 
   wire off = !rst_n || !reset_seen;
 
-  // Twin: stale bits of the records in flight, bit 0 the oldest
+  // Twin with one stale bit per record in flight, bit 0 the oldest. The counts
+  // must give every leaving record the same mark.
   logic [FLIGHT-1:0] posted_bits[NUM_CHANNELS];
   logic [FLIGHT-1:0] started_bits[NUM_CHANNELS];
   logic [CAPTURED-1:0] generation_bits[NUM_CHANNELS];

@@ -1,8 +1,4 @@
-"""Stale marks of tracking records that wait through a whole turn of the
-generation (4 applies) or the epoch (16 raises), before the capture and between
-the capture and the loop's decision. The testbench posts and starts each record
-the way the ingress and the derotator do, sends it through the capture and
-answers the capture's request as the fine estimator would."""
+"""Stale marks of tracking records that wait through a whole turn of the generation or epoch."""
 
 import cocotb
 
