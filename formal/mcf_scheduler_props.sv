@@ -203,7 +203,7 @@ module mcf_retention_owner_props #(
 
   // A reservation ends in the cycle after its holder can't use it or ran out of periods
   logic [NUM_RETENTION-1:0] unusable_before;
-  logic [              3:0] holder_before  [NUM_RETENTION];
+  logic [              3:0] holder_before   [NUM_RETENTION];
 
   always @(posedge clk) begin
     for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
@@ -253,14 +253,14 @@ module mcf_job_queue_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .WIDTH       (WIDTH)
   ) u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (push_valid),
-      .push_channel(push_channel),
-      .push_data   (push_data),
-      .pop_valid   (pop_valid),
-      .pop_channel (pop_channel),
-      .head_valid  (head_valid),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (push_valid),
+      .push_channel  (push_channel),
+      .push_data     (push_data),
+      .pop_valid     (pop_valid),
+      .pop_channel   (pop_channel),
+      .head_valid    (head_valid),
       .head_data     (head_data),
       .queue_occupied(queue_occupied),
       .queue_full    (queue_full)
@@ -608,6 +608,265 @@ module mcf_scheduler_props #(
       if (feeding) assert (feed_valid && !feed_first);
       if (feed_valid && !feeding) assert (feed_first);
       if (feed_valid) assert (feed_last == (feed_count == feed_half - 1'b1));
+    end
+  end
+
+endmodule
+
+// Bounded wait and feed of the whole scheduler, one property group per task
+module mcf_scheduler_wait_props #(
+    parameter NUM_CHANNELS   = 3,
+    parameter NUM_RETENTION  = 2,
+    parameter INPUT_WORDS    = 1024,
+    parameter MIN_HALF_WORDS = 8,
+    parameter REORDER_WORDS  = 64,
+
+    // Property groups
+    parameter CHECK_FEED      = 0,
+    parameter CHECK_WAIT      = 0,
+    parameter CHECK_BASE_WAIT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     symbol_valid,
+    input logic [  `MCF_DESC_W-1:0] symbol_descriptor,
+    input logic                     s_axis_credit_tvalid,
+    input logic [              7:0] s_axis_credit_tdata,
+    input logic [              3:0] s_axis_credit_tdest,
+    input logic                     credit_load_valid,
+    input logic [              3:0] credit_load_channel,
+    input logic [              7:0] credit_load_value,
+    input logic                     credit_add_valid,
+    input logic [              3:0] credit_add_channel,
+    input logic [              8:0] credit_add_value,
+    input logic                     apply_valid,
+    input logic [              3:0] apply_channel,
+    input logic [ NUM_CHANNELS-1:0] channel_enable,
+    input logic [ NUM_CHANNELS-1:0] channel_acquiring,
+    input logic [             15:0] reserve_timeout,
+    input logic [             63:0] memory_read_data,
+    input logic                     chain_write_valid,
+    input logic [              8:0] chain_write_granule,
+    input logic [              8:0] chain_write_next,
+    input logic [             79:0] retention_read_data,
+    input logic                     reorder_release_valid,
+    input logic                     result_request,
+    input logic [              1:0] result_buffer,
+    input logic                     odd_request_valid,
+    input logic [              1:0] odd_request_buffer,
+    input logic                     buffer_release_valid,
+    input logic [              1:0] buffer_release_buffer,
+    input logic [NUM_RETENTION-1:0] estimator_busy
+);
+
+  localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
+  localparam LEVELS = $clog2(CANDIDATES);
+  localparam SETTLE = LEVELS + 3;
+  localparam IDLE_BOUND = LEVELS + 8;
+
+  // Each analysis candidate that an abort withdraws can cost one more tree pass
+  localparam ABORT_IDLE_BOUND = IDLE_BOUND + NUM_RETENTION * (LEVELS + 1);
+
+  logic [               23:0] time_now;
+  logic [   NUM_CHANNELS-1:0] queue_full;
+  logic                       s_axis_credit_tready;
+  logic [ NUM_CHANNELS*8-1:0] credit_count;
+  logic                       memory_read_valid;
+  logic [               15:0] memory_read_address;
+  logic                       release_valid;
+  logic [                3:0] release_channel;
+  logic                       release_slot;
+  logic [                3:0] release_granules;
+  logic                       retention_read_valid;
+  logic [                1:0] retention_read_buffer;
+  logic [               10:0] retention_read_address;
+  logic                       feed_valid;
+  logic                       feed_first;
+  logic                       feed_last;
+  logic [               10:0] feed_index;
+  logic [               71:0] feed_data;
+  logic [              128:0] feed_job;
+  logic                       result_valid;
+  logic                       result_last;
+  logic [              128:0] result_job;
+  logic                       analysis_done_valid;
+  logic [                1:0] analysis_done_buffer;
+  logic                       analysis_done_pass;
+  logic [                3:0] analysis_done_channel;
+  logic [  NUM_RETENTION-1:0] retention_owned;
+  logic [NUM_RETENTION*4-1:0] retention_owner;
+  logic [  NUM_RETENTION-1:0] retention_aborted;
+  logic                       credit_overflow_valid;
+  logic [                3:0] credit_overflow_channel;
+  logic                       acq_skipped_valid;
+  logic [                3:0] acq_skipped_channel;
+  logic                       acq_aborted_valid;
+  logic [                3:0] acq_aborted_channel;
+  logic                       perf_busy;
+  logic                       perf_ready;
+
+  mcf_scheduler #(
+      .NUM_CHANNELS  (NUM_CHANNELS),
+      .INPUT_WORDS   (INPUT_WORDS),
+      .NUM_RETENTION (NUM_RETENTION),
+      .MIN_HALF_WORDS(MIN_HALF_WORDS),
+      .REORDER_WORDS (REORDER_WORDS)
+  ) u_scheduler (
+      .*
+  );
+
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Job fields
+  wire feed_analysis = feed_job[`MCF_JOB_KIND];
+  wire feed_copy = feed_job[`MCF_JOB_COPY];
+  wire [1:0] feed_buffer = feed_job[`MCF_JOB_BUFFER];
+  wire [1:0] feed_size = feed_job[`MCF_JOB_SIZE];
+  wire [10:0] feed_half = 11'(MIN_HALF_WORDS) << feed_size;
+  wire [4:0] feed_tag = feed_job[4:0];
+
+  // Environment, as in the scheduler harness but without record numbers. Only the kind,
+  // copy and buffer fields of a result job are read by the scheduler, so only they are kept.
+  logic [12:0] outstanding;
+  logic [NUM_RETENTION-1:0] flight;
+  logic [NUM_RETENTION-1:0] flight_done;
+  logic [4:0] flight_tag[NUM_RETENTION];
+
+  wire [3:0] symbol_channel = symbol_descriptor[`MCF_DESC_CHANNEL];
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume (symbol_channel < NUM_CHANNELS);
+    assume (s_axis_credit_tdest < NUM_CHANNELS);
+    assume (credit_load_channel < NUM_CHANNELS);
+    assume (credit_add_channel < NUM_CHANNELS);
+    assume (apply_channel < NUM_CHANNELS);
+    assume (result_buffer < NUM_RETENTION);
+    assume (odd_request_buffer < NUM_RETENTION);
+    assume (buffer_release_buffer < NUM_RETENTION);
+    if (symbol_valid) assume (!queue_full[symbol_channel]);
+    if (reorder_release_valid) assume (outstanding != 13'd0);
+  end
+
+  assign result_valid = result_request && flight[result_buffer] && flight_done[result_buffer];
+  assign result_last  = result_valid;
+  assign result_job   = {124'd0, flight_tag[result_buffer]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      flight      <= '0;
+      flight_done <= '0;
+    end else begin
+      outstanding <= outstanding +
+          (u_scheduler.commit_record ? {2'd0, u_scheduler.commit_half} : 13'd0) -
+          {12'd0, reorder_release_valid};
+      for (int buffer = 0; buffer < NUM_RETENTION; buffer++) begin
+        if (feed_first && (feed_analysis || feed_copy) && (feed_buffer == buffer)) begin
+          flight[buffer]      <= 1'b1;
+          flight_done[buffer] <= 1'b0;
+          flight_tag[buffer]  <= feed_tag;
+        end else if (result_valid && (result_buffer == buffer)) begin
+          flight[buffer] <= 1'b0;
+        end else if (feed_last && flight[buffer] && (feed_tag == flight_tag[buffer])) begin
+          flight_done[buffer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Idle count, restarted by a host write that can take away the chosen record
+  logic [7:0] idle_count;
+  wire withdraw = (credit_load_valid && (credit_load_value == 8'd0)) ||
+      (credit_add_valid && credit_add_value[8]);
+
+  always @(posedge clk) begin
+    if (!rst_n || withdraw) begin
+      idle_count <= '0;
+    end else if ((|u_scheduler.leaf_valid_reg) && !feed_valid && !u_scheduler.next_valid_reg) begin
+      idle_count <= idle_count + 1'b1;
+    end else begin
+      idle_count <= '0;
+    end
+  end
+
+  // Feed length
+  logic        feeding;
+  logic [10:0] feed_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      feeding    <= 1'b0;
+      feed_count <= '0;
+    end else if (feed_valid) begin
+      feeding    <= !feed_last;
+      feed_count <= feed_last ? 11'd0 : feed_count + 1'b1;
+    end
+  end
+
+  // Bounded wait
+  always @(*) begin
+    if (started && rst_n) begin
+      if (CHECK_BASE_WAIT) assert (idle_count <= IDLE_BOUND);
+      if (CHECK_WAIT) assert (idle_count <= ABORT_IDLE_BOUND);
+    end
+  end
+
+  // Feed handshake and length
+  always @(*) begin
+    if (started && rst_n && CHECK_FEED) begin
+      if (feed_first || feed_last) assert (feed_valid);
+      if (feeding) assert (feed_valid && !feed_first);
+      if (feed_valid && !feeding) assert (feed_first);
+      if (feed_valid) assert (feed_last == (feed_count == feed_half - 1'b1));
+    end
+  end
+
+  // Invariants that make the two proofs inductive
+  wire        feeder_active = u_scheduler.u_feeder.active_reg;
+  wire [ 9:0] feeder_step = u_scheduler.u_feeder.step_reg;
+  wire [ 9:0] feeder_last_step = u_scheduler.u_feeder.last_step_reg;
+  wire [ 1:0] feeder_size = u_scheduler.u_feeder.job_reg[`MCF_JOB_SIZE];
+  wire [10:0] feeder_half = 11'(MIN_HALF_WORDS) << feeder_size;
+
+  always @(*) begin
+    if (started && rst_n && (CHECK_FEED || CHECK_WAIT)) begin
+      assert (u_scheduler.settle_reg <= SETTLE);
+
+      // The feeder's step is one word ahead of the feed
+      if (feeder_active) begin
+        assert (feeder_step <= feeder_last_step);
+        assert (feeder_last_step == 10'(feeder_half - 1'b1));
+      end
+      if (feeder_active && (feeder_step != 10'd0)) begin
+        assert (feed_valid && !feed_last && (feed_count == 11'(feeder_step - 1'b1)));
+        assert (feed_size == feeder_size);
+      end
+      if ((!feeder_active || (feeder_step == 10'd0)) && feed_valid) assert (feed_last);
+      assert (feeding == (feed_count != 11'd0));
+      if (feed_valid) assert (feed_first == (feed_count == 11'd0));
+      if (!feed_valid) assert (feed_count == 11'd0);
+
+      // A queue holds a head whenever it holds an entry, or refills it in this cycle
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        assert (u_scheduler.u_queue.count_reg[channel] <= 5'd16);
+        if (u_scheduler.u_queue.head_valid_reg[channel]) begin
+          assert (u_scheduler.u_queue.count_reg[channel] != 5'd0);
+        end
+        if (u_scheduler.u_queue.refill_valid_reg &&
+            (u_scheduler.u_queue.refill_channel_reg == channel)) begin
+          assert (!u_scheduler.u_queue.head_valid_reg[channel] &&
+                  (u_scheduler.u_queue.count_reg[channel] != 5'd0));
+        end
+        if (!u_scheduler.u_queue.head_valid_reg[channel] &&
+            (u_scheduler.u_queue.count_reg[channel] != 5'd0)) begin
+          assert (u_scheduler.u_queue.refill_valid_reg &&
+                  (u_scheduler.u_queue.refill_channel_reg == channel));
+        end
+      end
     end
   end
 
