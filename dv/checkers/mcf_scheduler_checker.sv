@@ -49,6 +49,10 @@ module mcf_scheduler_checker #(
     input logic [     NUM_CHANNELS+NUM_RETENTION-1:0] leaf_valid,
     input logic [(NUM_CHANNELS+NUM_RETENTION)*24-1:0] leaf_key,
     input logic                                       next_valid,
+    input logic [                                3:0] settle,
+    input logic                                       feeder_active,
+    input logic [                                9:0] feeder_step,
+    input logic [                                9:0] feeder_last_step,
     input logic [                              128:0] feeder_job,
     input logic [                   NUM_CHANNELS-1:0] head_valid,
     input logic [               NUM_CHANNELS*152-1:0] head_data
@@ -71,6 +75,9 @@ module mcf_scheduler_checker #(
 
   // FFT idle while a candidate is eligible, in cycles
   localparam IDLE_BOUND = LEVELS + 8;
+
+  // The same when aborts withdraw analysis candidates, each costing one more tree pass
+  localparam ABORT_IDLE_BOUND = IDLE_BOUND + NUM_RETENTION * (LEVELS + 1);
 
   // Wait of a candidate that holds the strictly earliest deadline
   localparam BLOCKING_BOUND = 1024 + LOOKAHEAD + IDLE_BOUND;
@@ -321,6 +328,14 @@ module mcf_scheduler_checker #(
   assert property (@(posedge clk) disable iff (off) idle_count <= IDLE_BOUND)
   else $error("FFT idle while a job is eligible");
 
+  idle_bounded_over_aborts :
+  assert property (@(posedge clk) disable iff (off) idle_count <= ABORT_IDLE_BOUND)
+  else $error("FFT idle past the bound that allows for aborts");
+
+  settle_bounded :
+  assert property (@(posedge clk) disable iff (off) settle <= 4'(LEVELS + 3))
+  else $error("commit settle count out of range");
+
   // Bounded wait: the strictly earliest eligible candidate waits at most one job
   logic [CANDIDATES-1:0] earliest;
   logic [15:0] wait_count[CANDIDATES];
@@ -389,6 +404,33 @@ module mcf_scheduler_checker #(
     $error(
         "feed index out of half order: %0d count %0d half %0d", feed_index, feed_count, job_half
     );
+
+  // Twins of the feed proof's invariants: the feeder's step runs one word ahead of the feed
+  wire [10:0] feeder_half = 11'(MIN_HALF_WORDS) << feeder_job[12:11];
+
+  feeder_step_in_job :
+  assert property (@(posedge clk) disable iff (off)
+      feeder_active |->
+      feeder_step <= feeder_last_step && feeder_last_step == 10'(feeder_half - 1'b1))
+  else $error("feeder step past the job's last step");
+
+  feeder_one_word_ahead :
+  assert property (@(posedge clk) disable iff (off)
+      feeder_active && feeder_step != '0 |->
+      feed_valid && !feed_last && feed_count == 11'(feeder_step - 1'b1) &&
+      job_size == feeder_job[12:11])
+  else $error("feed out of step with the feeder");
+
+  feeder_ends_on_last :
+  assert property (@(posedge clk) disable iff (off)
+      feed_valid && (!feeder_active || feeder_step == '0) |-> feed_last)
+  else $error("feed word after the feeder stopped");
+
+  feed_count_consistent :
+  assert property (@(posedge clk) disable iff (off)
+      feeding == (feed_count != '0) && (feed_valid || feed_count == '0) &&
+      (!feed_valid || feed_first == (feed_count == '0)))
+  else $error("feed count out of step with the feed markers");
 
   assert property (@(posedge clk) disable iff (off) feeding |-> $stable(feed_job))
   else $error("feed job changed inside a job");
@@ -531,6 +573,10 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .leaf_valid           (leaf_valid_reg),
     .leaf_key             (leaf_key_reg),
     .next_valid           (next_valid_reg),
+    .settle               (settle_reg),
+    .feeder_active        (u_feeder.active_reg),
+    .feeder_step          (u_feeder.step_reg),
+    .feeder_last_step     (u_feeder.last_step_reg),
     .feeder_job           (u_feeder.job_reg),
     .s_axis_credit_tvalid (s_axis_credit_tvalid),
     .s_axis_credit_tdest  (s_axis_credit_tdest),
