@@ -298,12 +298,14 @@ update and a loss of lock can never meet there.
 Formal proofs
 -------------
 
-``make formal`` runs the three tasks of ``formal/scheduler.sby`` at three
-channels and two retention buffers. Every property is written twice: as an
-immediate assertion over explicit state in ``formal/mcf_scheduler_props.sv``
-for SymbiYosys, and as a concurrent assertion in a bound checker, which runs
-in every Verilator build of ``make test`` (unit testbenches and top level).
-The table pairs them. Checker labels are given without their generate scope.
+``make formal`` runs the six tasks of ``formal/scheduler.sby`` at three
+channels and two retention buffers, with jobs of 8 to 64 words
+(``MIN_HALF_WORDS = 8``) and a 64-word reorder store. Every property is
+written twice: as an immediate assertion over explicit state in
+``formal/mcf_scheduler_props.sv`` for SymbiYosys, and as a concurrent
+assertion in a bound checker, which runs in every Verilator build of
+``make test`` (unit testbenches and top level). The table pairs them.
+Checker labels are given without their generate scope.
 
 .. list-table:: Formal properties, their proofs and their simulation twins
    :header-rows: 1
@@ -352,10 +354,6 @@ The table pairs them. Checker labels are given without their generate scope.
    * - Every posted record is dispatched once, in per-channel order
      - ``scheduler``, 30 cycles
      - ``mcf_scheduler_checker``: ``record_never_lost``, ``record_in_order``
-   * - Bounded wait: the FFT idles at most LEVELS + 8 cycles while a job is
-       eligible
-     - ``scheduler``, 30 cycles
-     - ``mcf_scheduler_checker``: ``idle_bounded``
    * - Credit counts equal a reference count of transfers, loads, adds and
        dispatches, and a dispatch holds a credit and reorder room
      - ``scheduler``, 30 cycles
@@ -363,35 +361,123 @@ The table pairs them. Checker labels are given without their generate scope.
        ``dispatch_with_credit``, ``dispatch_with_reorder_room``,
        ``reorder_count_bounded``
    * - A feed is one unbroken run of N/2 words with its markers
-     - ``scheduler``, 30 cycles
+     - ``feed``, unbounded, and ``scheduler``, 30 cycles
      - ``mcf_scheduler_checker``: ``feed_markers_on_words``,
        ``feed_without_gaps``, ``feed_starts_with_first``, ``feed_length``
+   * - Bounded wait: the FFT idles at most LEVELS + 8 + NUM_RETENTION x
+       (LEVELS + 1) cycles while a job is eligible
+     - ``wait``, unbounded
+     - ``mcf_scheduler_checker``: ``idle_bounded_over_aborts``
+   * - Bounded wait without aborts: at most LEVELS + 8 idle cycles
+     - ``wait_base``, fails in cycle 39 (known issue)
+     - ``mcf_scheduler_checker``: ``idle_bounded``
+   * - The feeder's step runs one word ahead of the feed, the commit's
+       settle count stays in range, and a queue with entries holds its head
+       or refills it
+     - ``feed`` and ``wait``, unbounded (strengthening)
+     - ``mcf_scheduler_checker``: ``feeder_step_in_job``,
+       ``feeder_one_word_ahead``, ``feeder_ends_on_last``,
+       ``feed_count_consistent``, ``settle_bounded``;
+       ``mcf_job_queue_checker``: ``count_matches_reference``,
+       ``missing_head_refilled``, ``refill_arrives``
 
 The twins check the same conditions at the full sizes, with one
-difference. The harness restarts its idle count after a CREDIT load of zero
-or a negative CREDIT_ADD, because such a write can take away the chosen
-record, and ``idle_bounded`` has no such exemption, so it is the stricter
-of the two.
+difference. The harnesses restart their idle count after a CREDIT load of
+zero or a negative CREDIT_ADD, because such a write can take away the chosen
+record, and the twins have no such exemption, so they are the stricter of
+the two.
 
-The ``ownership`` and ``queue`` tasks are proved by k-induction (induction
-lengths 8 and 3), so they hold at every depth. The ``ownership`` harness
-also asserts that its bookkeeping of jobs in flight matches the buffer
-states, and the ``queue`` harness that every queued entry sits in the RAM in
-order. These strengthen the induction. The RAM order has no twin of its own,
-because the pop checks every entry as it leaves.
+Unbounded proofs
+~~~~~~~~~~~~~~~~
+
+Every unbounded task is a k-induction (smtbmc with yices, or bitwuzla for
+the queue). The base case checks the first k cycles from reset and the
+induction step shows that k good cycles in a row are followed by a good
+one, so the properties hold at every depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - k
+     - Harness
+   * - ``ownership``
+     - 8
+     - retention owner alone, against jobs that end only once started
+   * - ``queue``
+     - 3
+     - job queue alone, against numbered descriptors
+   * - ``feed``
+     - 4
+     - whole scheduler, with three cut points
+   * - ``wait``
+     - 24
+     - whole scheduler, with three cut points
+
+The harnesses carry extra assertions that strengthen the induction, and
+these are proved with the rest. The ``ownership`` harness asserts that its
+bookkeeping of jobs in flight matches the buffer states, and the ``queue``
+harness that every queued entry sits in the RAM in order. The RAM order has
+no twin of its own, because the pop checks every entry as it leaves. The
+``feed`` and ``wait`` harness relates the feeder's step to the feed count
+(at step s of a job, s - 1 words have left), bounds the commit's settle
+count by LEVELS + 3, and ties each queue's head to its count and refill.
+Without these, the induction step starts from states that reset never
+reaches, such as a head register loaded over an empty queue, and fails.
+
+The ``feed`` and ``wait`` tasks free three signals with cut points: the
+deadline comparisons of the EDF tree, the read data of the descriptor
+queue's RAM and the conditions that drop a reservation. A cut point only
+adds behaviour, so a property proved with them holds for the design. The
+tree can then pick any valid candidate, which includes every order that
+real deadlines can give, and the time base, floors and deadlines fall out
+of the model. That is what makes the induction fast enough.
+
+Why ``wait`` needs the larger bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit fires only if the tree's winner is still eligible, and the tree
+shows a candidate LEVELS cycles after its leaf. An abort (an apply or a
+disable of the owner) can withdraw a pending analysis pass that is already
+on its way to the root. The tree then keeps showing it for up to LEVELS + 1
+cycles, and the FFT waits that long for the next candidate. A buffer can be
+withdrawn only once in an idle stretch, because an aborted buffer is not
+pending again until it has been freed and granted anew, and a grant needs a
+commit. At the proof's sizes LEVELS = 3, so the bound of ``wait`` is
+11 + 2 x 4 = 19 cycles, and at the full sizes it is 13 + 4 x 6 = 37. A
+violation needs 20 idle cycles in a row, and the induction length of 24 is
+longer than that.
+
+``wait_base`` checks the plain bound LEVELS + 8 = 11 on the same harness
+without cut points, and finds a 12-cycle wait that ends in cycle 39. In its
+trace, buffer 0 (owned by channel 2) becomes pending in cycle 26 while the
+FFT finishes a job, and the tree shows it from cycle 30, but channel 2 was
+disabled in cycle 29. Buffer 1 (channel 1) becomes pending in cycle 30 and
+is shown from cycle 34, but channel 1 got an apply in cycle 33. Only in
+cycle 38 does the tree show an eligible candidate, the head record of
+channel 2, and it is committed after 12 idle cycles (27 to 38). The task is
+marked as an expected failure, so ``make formal`` passes while the failure
+is there and fails once the design meets the plain bound. Whether the RTL
+should fall back to the next candidate at once, or the larger bound becomes
+the design's bound, is an open item of the known issues.
+
+Bounded runs
+~~~~~~~~~~~~
 
 The ``scheduler`` task is a bounded model check of 30 cycles from reset
-(abc bmc3). At three channels and two buffers the EDF tree has five leaves
-and three levels, so the bound of the bounded wait is LEVELS + 8 = 11 idle
-cycles, and a violation needs 12 idle cycles in a row. The idle count first
-reaches 1 in cycle 5 (a cover run of the harness), so a stretch past the
-bound in front of the first records would show by cycle 17, inside the
-depth. A wait behind an analysis pass is not covered by the depth, though.
-At the proof's job lengths (8 to 64 words) no analysis pass starts by cycle
-23, and even with 2-word jobs (``MIN_HALF_WORDS = 2``) the first pass ends
-only in cycle 24, so 12 idle cycles after it would need a depth of at least
-36. For that case the bounded wait rests on its simulation twin. Unbounded
-proofs of the bounded wait alone were tried on a harness without the other
-properties: abc pdr did not converge in 12 minutes, and k-induction over 16
-cycles (smtbmc with yices) was still in its base case after 25 minutes, so
-neither is part of ``make formal``.
+(abc bmc3) of every property in the table marked ``scheduler``. These are
+checked in every cycle, so the run covers whatever the first 30 cycles can
+reach. At the proof's sizes that is a few jobs of 8 and 16 words, copy
+jobs and at most the first words of an analysis pass, because no analysis
+pass starts before cycle 28. We measured that with a bounded run of the
+``wait_base`` harness that asserts that no analysis pass starts, which is
+not part of ``make formal``. Feeds of 32
+and 64 words and waits behind an analysis pass lie beyond cycle 30, and the
+unbounded ``feed`` and ``wait`` tasks cover them. ``wait_base`` runs for 40
+cycles, which covers its failure in cycle 39.
+
+Earlier attempts at an unbounded wait are worth knowing. Without the
+strengthening assertions and cut points, abc pdr did not converge in 12
+minutes, and k-induction over 16 cycles stayed in its base case for 25
+minutes. With the cut points alone, pdr ran 18 minutes on the bound of
+``wait`` without converging.
