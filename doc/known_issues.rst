@@ -58,12 +58,21 @@ Targets and aims not met
        which sit under the macro threshold and map to flops, and its two
        CORDIC magnitudes. Sharing one tap unit over I and Q as well would
        fall below the estimator's rate of one triple in four cycles.
-   * - Bounded wait of the scheduler behind an analysis pass
-     - ``make formal`` checks the scheduler to depth 30, but no analysis
-       pass ends before cycle 24 at the proof's sizes, so a wait behind one
-       needs about depth 36. abc pdr did not converge in 12 minutes and
-       k-induction stayed in its base case for 25 minutes. The simulation
-       twin ``idle_bounded`` checks it in every test.
+   * - Idle bound of LEVELS + 8 cycles
+     - Not met when aborts withdraw pending analysis passes that the EDF
+       tree already shows. The FFT then idles LEVELS + 1 cycles for each, so
+       two aborts give 12 idle cycles at the proof's sizes against 11
+       (``make formal`` task ``wait_base``, an expected failure that leaves
+       its trace in ``formal/scheduler_wait_base``) and about 17 at full
+       size against 13. The bound LEVELS + 8 + NUM_RETENTION (LEVELS + 1) is
+       proved unbounded (task ``wait``). The simulation twin
+       ``idle_bounded`` keeps the plain bound and would fail on that case,
+       which no test drives. Nothing is lost, the FFT only idles.
+   * - Whole-scheduler properties bounded to 30 cycles
+     - Records once and in order, buffers used only by their owner and the
+       credit checks of task ``scheduler`` are a 30-cycle bounded run. Making
+       them unbounded needs the queue and in-flight invariants of the wait
+       proof moved into that harness.
 
 Weaknesses found by review, probes or reasoning
 -----------------------------------------------
@@ -106,9 +115,12 @@ Weaknesses found by review, probes or reasoning
    * - Stale estimates take the loop's datapath
      - Every estimate is decided in the loop's commit step, so a burst of
        four stale estimates takes about 40 cycles to drain.
-   * - Two-bit configuration generation
-     - Four applies between a record's start mark and its estimate make a
-       stale estimate look current.
+   * - Stale counts rely on no lost tracking record
+     - ``mcf_track_stale`` assumes that every posted tracking record reaches
+       the capture and every captured one reaches a decision. The checkers
+       assert both. A lost descriptor or estimate would leave a count one too
+       high, so later estimates of that channel could be marked stale, or a
+       stale one missed, until reset.
    * - Abort sweep resolution
      - ``top/test_acquisition.py`` abort_sweep sees the end of an attempt
        by reading EVENT every 5 to 15 cycles and takes a disable's
@@ -128,10 +140,6 @@ Weaknesses found by review, probes or reasoning
      - ``units/search`` detect_after_split checks its own stimulus and
        fails with stimulus seed 23, so the unit tests vary only the initial
        state and keep stimulus seed 7.
-   * - Failing formal runs show no trace
-     - When abc finds a failure in the scheduler proof, SymbiYosys's trace
-       conversion has crashed in probes, so a real failure shows as ERROR
-       without a counterexample. It still fails ``make formal``.
    * - Mutant M22 waived
      - The reset value of the reorder's read slot is never read before it is
        loaded, so the mutant is equivalent, but eqy's partitioning does not
