@@ -368,3 +368,28 @@ microarchitecture of one unit, and its own hazard is listed with it.
      - A run at the derived Hanning split setting over the whole range,
        with the doubled-size pass taken whenever the block decides so.
      - ``top/test_acquisition.py`` accuracy_hanning_split.
+   * - A channel withholds credits while its host applies four commits, or
+       its epoch is raised 16 times by write-backs or MODE changes. A
+       tracking record queued before them carries a generation (2 bits) or
+       epoch (4 bits) equal to the channel's again, so its estimate updates
+       the loop from a stale configuration or frequency. The same happens
+       while ``m_axis_tready`` is held low.
+     - High
+     - ``mcf_track_stale`` counts each channel's tracking records in
+       flight, before the capture and from the capture to the decision, and
+       a raise marks every one of them stale. Records of a channel move in
+       order, so the stale ones are the oldest and counts describe them. The
+       loop drops a marked record even when its fields compare equal. No
+       apply or raise is held.
+     - ``units/tracking`` test_stale, the stale checker's own model of the
+       counts, and ``top/test_waiting_records.py``.
+   * - Two pending analysis passes are withdrawn by aborts just before the
+       EDF root would commit them. The tree shows each withdrawn winner for
+       LEVELS + 1 more cycles, so the FFT idles 12 cycles at 3 channels and
+       2 buffers against the stated bound of 11.
+     - Low
+     - None yet. Nothing is lost. The proved bound is LEVELS + 8 +
+       NUM_RETENTION (LEVELS + 1), and the plain bound is kept as an
+       expected failure.
+     - ``make formal`` tasks ``wait`` (proof) and ``wait_base`` (expected
+       failure).
