@@ -108,8 +108,12 @@ synth: $(SYNTH_LIBS)
 # Layout with the OpenROAD flow, one run per unit of syn/pnr/config.mk
 # (make pnr PNR_UNIT=<run>, or every run in turn with PNR_UNIT=all)
 PNR_UNIT  ?= all
-PNR_UNITS ?= track_capture retention first_stage scheduler ingress registers lane_pair reorder \
-	input_memory phase_unit nco rotator window_taps track_loop acquisition
+PNR_UNITS ?= track_capture retention registers ingress scheduler search_lane window_taps \
+	acquisition combiner rotator derotator divider accumulate estimator lane_pair reorder \
+	track_loop input_memory first_stage
+# Runs that other runs read as macros also write their abstract (LEF and
+# Liberty per corner), so they must come before those runs
+PNR_BLOCK_RUNS := $(shell sed -n 's/^PNR_BLOCK_RUNS *= *//p' syn/pnr/config.mk)
 PNR_CORES ?= $(shell nproc)
 PNR_DIR   := $(BUILD)/pnr
 PNR_RUNS   = $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT))
@@ -118,9 +122,11 @@ pnr:
 	@status=0; for unit in $(PNR_RUNS); do \
 	  mkdir -p $(PNR_DIR)/$$unit; \
 	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
+	  targets=all; \
+	  case " $(PNR_BLOCK_RUNS) " in *" $$unit "*) targets="all generate_abstract";; esac; \
 	  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_REPO=$(CURDIR) PNR_UNIT=$$unit \
-	    WORK_HOME=$(abspath $(PNR_DIR))/$$unit NUM_CORES=$(PNR_CORES) \
+	    WORK_HOME=$(abspath $(PNR_DIR))/$$unit NUM_CORES=$(PNR_CORES) $$targets \
 	    > $(PNR_DIR)/$$unit/flow.log 2>&1 || { echo "pnr: $$unit failed"; status=1; }; \
 	done; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) && exit $$status

@@ -3,7 +3,7 @@
 # The flow's Makefile includes this file with PNR_UNIT set to one run of the
 # table below and PNR_REPO to the repository root (make pnr sets both).
 
-PNR_UNIT ?= derotator
+PNR_UNIT ?= first_stage
 PNR_REPO ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 export PLATFORM = asap7
@@ -48,47 +48,58 @@ export PLACE_DENSITY = 0.60
 # Reduced block size of the runs that take a channel count
 PNR_REDUCED = NUM_CHANNELS 4 INPUT_WORDS 8192 NUM_RETENTION 2
 
-# Runs: top module, parameters and floorplan
-ifeq ($(PNR_UNIT),first_stage)
-  export DESIGN_NAME = mcf_fft_first_stage
-else ifeq ($(PNR_UNIT),lane_pair)
-  export DESIGN_NAME = mcf_fft_lane_pair
-  export CORE_UTILIZATION = 40
-else ifeq ($(PNR_UNIT),reorder)
-  export DESIGN_NAME = mcf_reorder
-  export CORE_UTILIZATION = 40
+# Runs: top module, parameters and floorplan. A block run takes the
+# parameters of its instances in the run that reads it.
+ifeq ($(PNR_UNIT),track_capture)
+  export DESIGN_NAME = mcf_track_capture
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
+else ifeq ($(PNR_UNIT),retention)
+  export DESIGN_NAME = mcf_retention
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
+  export CORE_UTILIZATION = 30
+else ifeq ($(PNR_UNIT),registers)
+  export DESIGN_NAME = mcf_registers
+  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
 else ifeq ($(PNR_UNIT),ingress)
   export DESIGN_NAME = mcf_ingress
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 INPUT_WORDS 8192
 else ifeq ($(PNR_UNIT),scheduler)
   export DESIGN_NAME = mcf_scheduler
   export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
-else ifeq ($(PNR_UNIT),phase_unit)
-  # The derotator maps to about 48,000 cells even at four channels, so its
-  # phase unit, one NCO and one rotator are laid out on their own
-  export DESIGN_NAME = mcf_phase_unit
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
-else ifeq ($(PNR_UNIT),nco)
-  export DESIGN_NAME = mcf_nco
+else ifeq ($(PNR_UNIT),search_lane)
+  export DESIGN_NAME = mcf_search_lane
+  export VERILOG_TOP_PARAMS = ADDRESS_W 7 DEPTH 65 CORRELATION_W 39
+else ifeq ($(PNR_UNIT),window_taps)
+  export DESIGN_NAME = mcf_window_taps
+else ifeq ($(PNR_UNIT),acquisition)
+  # With the lanes and taps as macros, the search, gather and controller
+  # logic still map to 40,730 cells at two buffers, so we take one
+  export DESIGN_NAME = mcf_acquisition
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 1
+  PNR_BLOCKS = search_lane/mcf_search_lane window_taps/mcf_window_taps
+else ifeq ($(PNR_UNIT),combiner)
+  export DESIGN_NAME = mcf_window_combiner
+  PNR_BLOCKS = window_taps/mcf_window_taps
 else ifeq ($(PNR_UNIT),rotator)
   export DESIGN_NAME = mcf_rotator
-else ifeq ($(PNR_UNIT),window_taps)
-  # The combiner has no size parameter and maps to about 55,000 cells, most
-  # of them in its four tap combinations, so one of them is laid out alone
-  export DESIGN_NAME = mcf_window_taps
-else ifeq ($(PNR_UNIT),registers)
-  export DESIGN_NAME = mcf_registers
-  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
-else ifeq ($(PNR_UNIT),retention)
-  export DESIGN_NAME = mcf_retention
+else ifeq ($(PNR_UNIT),derotator)
+  export DESIGN_NAME = mcf_derotator
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
-  export CORE_UTILIZATION = 30
-else ifeq ($(PNR_UNIT),acquisition)
-  export DESIGN_NAME = mcf_acquisition
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
-else ifeq ($(PNR_UNIT),track_capture)
-  export DESIGN_NAME = mcf_track_capture
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
+  PNR_BLOCKS = rotator/mcf_rotator
+else ifeq ($(PNR_UNIT),divider)
+  export DESIGN_NAME = mcf_divider
+  export VERILOG_TOP_PARAMS = NUMERATOR_W 36 DENOMINATOR_W 29 INTEGER_W 5 FRACTION_W 18 TAG_W 67
+else ifeq ($(PNR_UNIT),accumulate)
+  export DESIGN_NAME = mcf_estimator_accumulate
+else ifeq ($(PNR_UNIT),estimator)
+  export DESIGN_NAME = mcf_fine_estimator
+  PNR_BLOCKS = divider/mcf_divider accumulate/mcf_estimator_accumulate
+else ifeq ($(PNR_UNIT),lane_pair)
+  export DESIGN_NAME = mcf_fft_lane_pair
+  export CORE_UTILIZATION = 40
+else ifeq ($(PNR_UNIT),reorder)
+  export DESIGN_NAME = mcf_reorder
+  export CORE_UTILIZATION = 40
 else ifeq ($(PNR_UNIT),track_loop)
   export DESIGN_NAME = mcf_track_loop
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
@@ -97,8 +108,31 @@ else ifeq ($(PNR_UNIT),input_memory)
   export DESIGN_NAME = mcf_ram_1r1w
   export VERILOG_TOP_PARAMS = WIDTH 64 DEPTH 8192
   export CORE_UTILIZATION = 30
+else ifeq ($(PNR_UNIT),first_stage)
+  export DESIGN_NAME = mcf_fft_first_stage
 else
   $(error PNR_UNIT $(PNR_UNIT) is not a layout run of syn/pnr/config.mk)
+endif
+
+# Runs that are read as macros by other runs. They keep to M1-M5 and bring
+# their own power ring with pins on M5, as the platform's block grid does.
+PNR_BLOCK_RUNS = search_lane window_taps divider accumulate rotator
+ifneq ($(filter $(PNR_UNIT),$(PNR_BLOCK_RUNS)),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export MAX_ROUTING_LAYER = M5
+endif
+
+# A run with PNR_BLOCKS (run/module pairs) reads those modules as macros,
+# from the abstract that make pnr writes in the block run's own folder. The
+# platform's grid for blocks straps their M5 pins from M6.
+ifneq ($(PNR_BLOCKS),)
+  PNR_BLOCK_STEMS = $(foreach block,$(PNR_BLOCKS),$(abspath $(WORK_HOME)/..)/$(dir $(block))results/$(PLATFORM)/$(dir $(block))base/$(notdir $(block)))
+  export SYNTH_BLACKBOXES = $(notdir $(PNR_BLOCKS))
+  export ADDITIONAL_LEFS += $(addsuffix .lef,$(PNR_BLOCK_STEMS))
+  export WC_LIB_FILES += $(addsuffix _WC.lib,$(PNR_BLOCK_STEMS))
+  export BC_LIB_FILES += $(addsuffix _BC.lib,$(PNR_BLOCK_STEMS))
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  export CORE_MARGIN = 2
 endif
 
 # Per-corner slack and unrouted nets for syn/pnr_report.py
