@@ -69,6 +69,7 @@ else ifeq ($(PNR_UNIT),scheduler)
 else ifeq ($(PNR_UNIT),search_lane)
   export DESIGN_NAME = mcf_search_lane
   export VERILOG_TOP_PARAMS = ADDRESS_W 7 DEPTH 65 CORRELATION_W 39
+  export CORE_UTILIZATION = 40
 else ifeq ($(PNR_UNIT),window_taps)
   export DESIGN_NAME = mcf_window_taps
 else ifeq ($(PNR_UNIT),acquisition)
@@ -128,6 +129,7 @@ endif
 ifneq ($(PNR_BLOCKS),)
   PNR_BLOCK_STEMS = $(foreach block,$(PNR_BLOCKS),$(abspath $(WORK_HOME)/..)/$(dir $(block))results/$(PLATFORM)/$(dir $(block))base/$(notdir $(block)))
   export SYNTH_BLACKBOXES = $(notdir $(PNR_BLOCKS))
+  export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/pnr/block_parameters.tcl
   export ADDITIONAL_LEFS += $(addsuffix .lef,$(PNR_BLOCK_STEMS))
   export WC_LIB_FILES += $(addsuffix _WC.lib,$(PNR_BLOCK_STEMS))
   export BC_LIB_FILES += $(addsuffix _BC.lib,$(PNR_BLOCK_STEMS))
