@@ -58,8 +58,10 @@ else ifeq ($(PNR_UNIT),retention)
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
   export CORE_UTILIZATION = 30
 else ifeq ($(PNR_UNIT),registers)
+  # At four channels the pilot tables fall under the macro threshold and
+  # map to about 26,000 cells of flops, and the run to 55,714, so we take two
   export DESIGN_NAME = mcf_registers
-  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 2 INPUT_WORDS 8192 NUM_RETENTION 2
 else ifeq ($(PNR_UNIT),ingress)
   export DESIGN_NAME = mcf_ingress
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 INPUT_WORDS 8192
