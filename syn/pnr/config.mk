@@ -57,17 +57,6 @@ else ifeq ($(PNR_UNIT),retention)
   export DESIGN_NAME = mcf_retention
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
   export CORE_UTILIZATION = 30
-else ifeq ($(PNR_UNIT),registers)
-  # At four channels the pilot tables fall under the macro threshold and
-  # map to about 26,000 cells of flops, and the run to 55,714, so we take two
-  export DESIGN_NAME = mcf_registers
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 2 INPUT_WORDS 8192 NUM_RETENTION 2
-else ifeq ($(PNR_UNIT),ingress)
-  export DESIGN_NAME = mcf_ingress
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 INPUT_WORDS 8192
-else ifeq ($(PNR_UNIT),scheduler)
-  export DESIGN_NAME = mcf_scheduler
-  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
 else ifeq ($(PNR_UNIT),search_lane)
   export DESIGN_NAME = mcf_search_lane
   export VERILOG_TOP_PARAMS = ADDRESS_W 7 DEPTH 65 CORRELATION_W 39
@@ -80,15 +69,12 @@ else ifeq ($(PNR_UNIT),acquisition)
   export DESIGN_NAME = mcf_acquisition
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 1
   PNR_BLOCKS = search_lane/mcf_search_lane window_taps/mcf_window_taps
-else ifeq ($(PNR_UNIT),combiner)
-  export DESIGN_NAME = mcf_window_combiner
-  PNR_BLOCKS = window_taps/mcf_window_taps
-else ifeq ($(PNR_UNIT),rotator)
-  export DESIGN_NAME = mcf_rotator
-else ifeq ($(PNR_UNIT),derotator)
-  export DESIGN_NAME = mcf_derotator
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
-  PNR_BLOCKS = rotator/mcf_rotator
+else ifeq ($(PNR_UNIT),registers)
+  # At four channels the pilot tables fall under the macro threshold and
+  # map to about 26,000 cells of flops and multiplexers, and the run to
+  # 55,714, so we take two
+  export DESIGN_NAME = mcf_registers
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 2 INPUT_WORDS 8192 NUM_RETENTION 2
 else ifeq ($(PNR_UNIT),divider)
   export DESIGN_NAME = mcf_divider
   export VERILOG_TOP_PARAMS = NUMERATOR_W 36 DENOMINATOR_W 29 INTEGER_W 5 FRACTION_W 18 TAG_W 67
@@ -97,20 +83,35 @@ else ifeq ($(PNR_UNIT),accumulate)
 else ifeq ($(PNR_UNIT),estimator)
   export DESIGN_NAME = mcf_fine_estimator
   PNR_BLOCKS = divider/mcf_divider accumulate/mcf_estimator_accumulate
+else ifeq ($(PNR_UNIT),rotator)
+  export DESIGN_NAME = mcf_rotator
+else ifeq ($(PNR_UNIT),derotator)
+  export DESIGN_NAME = mcf_derotator
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
+  PNR_BLOCKS = rotator/mcf_rotator
+else ifeq ($(PNR_UNIT),combiner)
+  export DESIGN_NAME = mcf_window_combiner
+  PNR_BLOCKS = window_taps/mcf_window_taps
+else ifeq ($(PNR_UNIT),ingress)
+  export DESIGN_NAME = mcf_ingress
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 INPUT_WORDS 8192
+else ifeq ($(PNR_UNIT),scheduler)
+  export DESIGN_NAME = mcf_scheduler
+  export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
 else ifeq ($(PNR_UNIT),lane_pair)
   export DESIGN_NAME = mcf_fft_lane_pair
   export CORE_UTILIZATION = 40
 else ifeq ($(PNR_UNIT),reorder)
   export DESIGN_NAME = mcf_reorder
   export CORE_UTILIZATION = 40
-else ifeq ($(PNR_UNIT),track_loop)
-  export DESIGN_NAME = mcf_track_loop
-  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
 else ifeq ($(PNR_UNIT),input_memory)
   # The top level's own logic is the input memory and a few gates of wiring
   export DESIGN_NAME = mcf_ram_1r1w
   export VERILOG_TOP_PARAMS = WIDTH 64 DEPTH 8192
   export CORE_UTILIZATION = 30
+else ifeq ($(PNR_UNIT),track_loop)
+  export DESIGN_NAME = mcf_track_loop
+  export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
 else ifeq ($(PNR_UNIT),first_stage)
   export DESIGN_NAME = mcf_fft_first_stage
 else
