@@ -127,13 +127,15 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_BLOCK_RUNS)),)
 endif
 
 # A run with PNR_BLOCKS (run/module pairs) reads those modules as macros,
-# from the abstract that make pnr writes in the block run's own folder. The
-# platform's grid for blocks straps their M5 pins from M6.
+# from the abstract and the layout that make pnr writes in the block run's
+# own folder. The platform's grid for blocks straps their M5 pins from M6.
 ifneq ($(PNR_BLOCKS),)
-  PNR_BLOCK_STEMS = $(foreach block,$(PNR_BLOCKS),$(abspath $(WORK_HOME)/..)/$(dir $(block))results/$(PLATFORM)/$(dir $(block))base/$(notdir $(block)))
+  PNR_BLOCK_DIRS = $(foreach block,$(PNR_BLOCKS),$(abspath $(WORK_HOME)/..)/$(dir $(block))results/$(PLATFORM)/$(dir $(block))base)
+  PNR_BLOCK_STEMS = $(join $(addsuffix /,$(PNR_BLOCK_DIRS)),$(notdir $(PNR_BLOCKS)))
   export SYNTH_BLACKBOXES = $(notdir $(PNR_BLOCKS))
   export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/pnr/block_parameters.tcl
   export ADDITIONAL_LEFS += $(addsuffix .lef,$(PNR_BLOCK_STEMS))
+  export ADDITIONAL_GDS += $(addsuffix /6_final.gds,$(PNR_BLOCK_DIRS))
   export WC_LIB_FILES += $(addsuffix _WC.lib,$(PNR_BLOCK_STEMS))
   export BC_LIB_FILES += $(addsuffix _BC.lib,$(PNR_BLOCK_STEMS))
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
