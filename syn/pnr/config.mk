@@ -118,7 +118,7 @@ else
   $(error PNR_UNIT $(PNR_UNIT) is not a layout run of syn/pnr/config.mk)
 endif
 
-# Runs that are read as macros by other runs. They keep to M1-M5 and bring
+# Runs that are read as macros by other runs. They route up to M5 and bring
 # their own power ring with pins on M5, as the platform's block grid does.
 PNR_BLOCK_RUNS = search_lane window_taps divider accumulate rotator
 ifneq ($(filter $(PNR_UNIT),$(PNR_BLOCK_RUNS)),)
