@@ -12,7 +12,7 @@ GROUPS = {
     "demodulator": ["test_bins", "test_mixed_sizes", "test_utilization", "test_window_loss"],
     "latency": ["test_latency", "test_isolation", "test_fairness"],
     "control": sorted(path.stem for path in HERE.glob("test_control*.py"))
-    + ["test_reconfig", "test_tracking", "test_estimate_order"],
+    + ["test_reconfig", "test_tracking", "test_estimate_order", "test_waiting_records"],
     "acquisition": ["test_acquisition"],
 }
 
