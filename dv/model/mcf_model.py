@@ -266,7 +266,7 @@ class ChannelModel:
     def apply(self, config, cycle):
         was_enabled = self.active.enable
         self.active = replace(config)
-        self.generation = (self.generation + 1) & 3
+        self.generation += 1
         if config.enable and not was_enabled:
             self.enable_cycle = cycle
             self.tokens = config.depth << 16
