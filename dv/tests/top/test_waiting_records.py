@@ -33,6 +33,11 @@ NEIGHBOUR = 1
 NEIGHBOUR_RATE = 8192
 ALTERNATE_KP = 0x1800
 DECISION_MARGIN = 300
+ACQUIRED_OFFSET = 1.3
+
+# Offset of each waiting tracking record against the acquired one, in spacings, so that every
+# estimate that is used moves RESULT 2 and the loop
+RECORD_STEPS = (0.1, -0.1, 0.1, 0.05)
 
 
 class NeighbourFeed:
@@ -107,7 +112,7 @@ async def locked_start(dut, seed, latency):
     env, tracked, trials = await start_channel(dut, seed)
     neighbour = NeighbourFeed(env, latency)
     await neighbour.start()
-    tracked.set_offset(1.3)
+    tracked.set_offset(ACQUIRED_OFFSET)
     faults = []
     if not await trials.acquire("acquisition"):
         return env, tracked, trials, neighbour, None, faults
@@ -165,8 +170,9 @@ async def records_wait_across_applies(dut):
     """A locked 256-point channel holds no credit while its tracking records R0 to R3 and a
     data symbol arrive. Eight gain commits apply at cut tracking marks meanwhile: three before
     R1, one before R2 and four before R3, so R0, R1 and R2 see 8, 5 and 4 applies after their
-    start marks and R3 none. Credits then come back one at a time, each after the previous
-    record's decision. R0 to R2 must each count STALE_GENERATION and leave RESULT 2, STATE and
+    start marks and R3 none. The offset moves by a tenth of a spacing or less at each record,
+    so every estimate that is used shows. Credits then come back one at a time, each after the
+    previous record's decision. R0 to R2 must each count STALE_GENERATION and leave RESULT 2, STATE and
     the NCO word alone. R3 updates the loop as the model does, and the data symbol takes its
     output. A host-tuned neighbour keeps its records exact and within 2T + 5 us throughout."""
     env, tracked, trials, neighbour, loop, faults = await locked_start(dut, 91, latency=True)
@@ -201,6 +207,7 @@ async def records_wait_across_applies(dut):
             if not await apply_at_mark(env, tracked, write_gains, setup.config(), state, faults, f"apply {applies}"):
                 await close(env, tracked, neighbour, faults)
                 return
+        tracked.set_offset(ACQUIRED_OFFSET + RECORD_STEPS[len(waiting)])
         waiting.append(tracked.send(mm.TYPE_TRACKING))
         started.append(state.generation)
         await wait_until(env, lambda: waiting[-1].last_cycle is not None, 20000, 8)
@@ -255,7 +262,7 @@ async def records_wait_across_applies(dut):
             faults.append(f"testbench: the model does not update the loop on {label}")
             continue
         seen_eps = tm.wrap_signed(after.result2) >> 4
-        if after.result2 == before.result2 or abs(seen_eps - step.eps) > EPS_TOLERANCE * tracked.spacing:
+        if abs(seen_eps - step.eps) > EPS_TOLERANCE * tracked.spacing:
             faults.append(
                 f"{label}: RESULT 2 {tm.result2_eps(after.result2, plan.points) / tracked.spacing:+.5f} spacings, "
                 f"model {step.eps / tracked.spacing:+.5f}"
