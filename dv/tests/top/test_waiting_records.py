@@ -37,7 +37,7 @@ ACQUIRED_OFFSET = 1.3
 
 # Offset of each waiting tracking record against the acquired one, in spacings, so that every
 # estimate that is used moves RESULT 2 and the loop
-RECORD_STEPS = (0.1, -0.1, 0.1, 0.05)
+RECORD_STEPS = (0.1, -0.1, 0.1, -0.1, 0.05)
 
 
 class NeighbourFeed:
@@ -167,14 +167,15 @@ async def close(env, tracked, neighbour, faults):
 
 @cocotb.test(**watchdog(600_000))
 async def records_wait_across_applies(dut):
-    """A locked 256-point channel holds no credit while its tracking records R0 to R3 and a
-    data symbol arrive. Eight gain commits apply at cut tracking marks meanwhile: three before
-    R1, one before R2 and four before R3, so R0, R1 and R2 see 8, 5 and 4 applies after their
-    start marks and R3 none. The offset moves by a tenth of a spacing or less at each record,
-    so every estimate that is used shows. Credits then come back one at a time, each after the
-    previous record's decision. R0 to R2 must each count STALE_GENERATION and leave RESULT 2, STATE and
-    the NCO word alone. R3 updates the loop as the model does, and the data symbol takes its
-    output. A host-tuned neighbour keeps its records exact and within 2T + 5 us throughout."""
+    """A locked 256-point channel holds no credit while its tracking records R0 to R4 and a
+    data symbol arrive. Sixteen gain commits apply at cut tracking marks meanwhile: three
+    before R1, one before R2, four before R3 and eight before R4, so R0 to R3 see 16, 13, 12
+    and 8 applies after their start marks and R4 none. The offset moves by a tenth of a
+    spacing or less at each record, so every estimate that is used shows. Credits then come
+    back one at a time, each after the previous record's decision. R0 to R3 must each count
+    STALE_GENERATION and leave RESULT 2, STATE and the NCO word alone. R4 updates the loop as
+    the model does, and the data symbol takes its output. A host-tuned neighbour keeps its
+    records exact and within 2T + 5 us throughout."""
     env, tracked, trials, neighbour, loop, faults = await locked_start(dut, 91, latency=True)
     if loop is None:
         await close(env, tracked, neighbour, faults)
@@ -194,7 +195,7 @@ async def records_wait_across_applies(dut):
     applies = 0
     waiting = []
     started = []
-    for group in (0, 3, 1, 4):
+    for group in (0, 3, 1, 4, 8):
         for _ in range(group):
             applies += 1
             kp = gains[applies % 2]
