@@ -11,6 +11,7 @@ from env import (
     CH_CONFIG,
     CH_EVENT,
     CH_NCO_CURRENT,
+    CH_RESULT,
     CH_STATUS,
     CH_TRACK_GAINS,
     SQNR_LIMIT_DB,
@@ -27,7 +28,8 @@ from env import (
 from model import mcf_model as mm
 from model import mcf_tracking_model as tm
 from test_estimate_order import EPS_TOLERANCE, aligned_sqnr, snapshot, start_channel
-from tracking_env import commit_now, config_word, state_of, to_edge, wait_until
+from test_tracking import IMPLEMENTATION_ALLOWANCE
+from tracking_env import commit_now, config_word, state_of, to_edge, wait_state, wait_until
 
 NEIGHBOUR = 1
 NEIGHBOUR_RATE = 8192
@@ -288,7 +290,20 @@ async def record_waits_across_mode_changes(dut):
     channel is acquiring when R0 leaves and is captured. R0 must count STALE_GENERATION alone,
     RESULT 2 must stay, and the next job must keep the NCO word F. A new pilot then acquires.
     The neighbour's records are checked exactly."""
-    env, tracked, trials, neighbour, loop, faults = await locked_start(dut, 92, latency=False)
+    await mode_changes(dut, 92, write_back=False)
+
+
+@cocotb.test(**watchdog(600_000))
+async def record_waits_across_mode_changes_and_write_back(dut):
+    """As record_waits_across_mode_changes, and with the output still held an acquisition
+    pilot is written back, which raises the epoch a 17th time and sets the channel tracking.
+    R0 is then decided in the tracking state and must still count STALE_GENERATION alone,
+    and the next job must take the write-back's word f_p + F."""
+    await mode_changes(dut, 93, write_back=True)
+
+
+async def mode_changes(dut, seed, write_back):
+    env, tracked, trials, neighbour, loop, faults = await locked_start(dut, seed, latency=False)
     if loop is None:
         await close(env, tracked, neighbour, faults)
         return
@@ -320,11 +335,32 @@ async def record_waits_across_mode_changes(dut):
 
         if not await apply_at_mark(env, tracked, write_config, setup.config(), state, faults, f"MODE {mode} ({toggle + 1})"):
             break
+
+    # A write-back while the output is still held
+    expected_word = frequency
+    final_state = tm.STATE_ACQUIRING
+    if write_back:
+        pilot = tracked.send(mm.TYPE_ACQUISITION)
+        status = await wait_state(env, 0, (tm.STATE_TRACKING,), 40000, 32)
+        if status is None:
+            faults.append("no write-back with the output held")
+        else:
+            state.write_back()
+            final_state = tm.STATE_TRACKING
+            added = await env.read(base + CH_RESULT)
+            model = tm.acquire(
+                pilot.samples[plan.prefix:], plan.points, plan.order, plan.acq_pilots, plan.acq_range,
+                plan.detect, plan.split, frequency=frequency, prefix=plan.prefix,
+            )
+            error = tm.wrap_signed(added - model.word) / tracked.spacing
+            if model.outcome != "fine" or abs(error) > IMPLEMENTATION_ALLOWANCE:
+                faults.append(f"write-back F {added:#010x}, model {model.outcome} {model.word:#010x}")
+            expected_word = (frequency + added) % tm.WORD
     env.log.info(f"R0 started at generation and epoch {started}, now {(state.generation, state.epoch)}")
     if len(env.scoreboard.records[0]) != records_before:
         faults.append("testbench: R0 left while the output was held")
 
-    # Release the output, and R0 is decided against 16 raises of each
+    # Release the output, and R0 is decided against every raise
     env.monitor.ready_probability = 1.0
     dut.m_axis_tready.value = 1
     if not await env.wait_records(0, records_before + 1, 20000):
@@ -338,17 +374,18 @@ async def record_waits_across_mode_changes(dut):
     env.log.info(f"R0: model verdict {verdict}")
     if verdict != "stale_generation":
         faults.append(f"testbench: the model gives {verdict} for R0")
-    faults += stale_faults("R0", before, after, tm.STATE_ACQUIRING)
+    faults += stale_faults("R0", before, after, final_state)
 
-    # The next job keeps F, and the channel acquires again
+    # The next job takes the word from before R0's decision
     tracked.send(mm.TYPE_DATA)
     await trials.idle("data symbol after R0")
     used = await env.read(base + CH_NCO_CURRENT)
-    if used != frequency:
-        faults.append(f"NCO_CURRENT {used:#010x} after R0, expected F {frequency:#010x}")
-    if not await trials.acquire("acquisition after the mode changes"):
-        faults.append("no acquisition after the mode changes")
-    status = await env.read(base + CH_STATUS)
-    if state_of(status) not in (tm.STATE_TRACKING, tm.STATE_LOCKED):
-        faults.append(f"STATE {state_of(status)} after the acquisition")
+    if used != expected_word:
+        faults.append(f"NCO_CURRENT {used:#010x} after R0, expected {expected_word:#010x}")
+    if not write_back:
+        if not await trials.acquire("acquisition after the mode changes"):
+            faults.append("no acquisition after the mode changes")
+        status = await env.read(base + CH_STATUS)
+        if state_of(status) not in (tm.STATE_TRACKING, tm.STATE_LOCKED):
+            faults.append(f"STATE {state_of(status)} after the acquisition")
     await close(env, tracked, neighbour, faults)
