@@ -40,6 +40,7 @@ ACQUIRED_OFFSET = 1.3
 # Offset of each waiting tracking record against the acquired one, in spacings, so that every
 # estimate that is used moves RESULT 2 and the loop
 RECORD_STEPS = (0.1, -0.1, 0.1, -0.1, 0.05)
+LAST_APPLY = 16
 
 
 class NeighbourFeed:
@@ -80,27 +81,28 @@ def send_mark(env, tracked):
     return mark
 
 
-async def apply_at_mark(env, tracked, write, config, state, faults, label):
-    """Commit through write(), then apply it at a cut tracking mark; STATUS.PENDING must be
-    set after the check and clear after the mark."""
+async def apply_at_mark(env, tracked, write, config, state, faults, label, carrier=None):
+    """Commit through write(), then apply it at a cut tracking mark, or at the start mark of the
+    symbol that carrier() sends; STATUS.PENDING must be set after the check and clear after the
+    mark. Returns the symbol of the mark, or None."""
     base = channel_base(tracked.channel)
     await write()
     status = await commit_now(env, tracked.channel)
     env.model.commit(tracked.channel, config, cycle_now())
     if status_reason(status) or not status & STATUS_PENDING:
         faults.append(f"{label}: commit STATUS {status:#x}, expected accepted and pending")
-        return False
-    mark = send_mark(env, tracked)
+        return None
+    mark = send_mark(env, tracked) if carrier is None else carrier()
     if not await wait_until(env, lambda: mark.start_cycle is not None, 4000, 2):
         faults.append(f"{label}: testbench, the mark was not sent")
-        return False
+        return None
     await ClockCycles(env.dut.clk, 8)
     status = await env.read(base + CH_STATUS)
     if status & STATUS_PENDING:
         faults.append(f"{label}: STATUS {status:#x} still pending after the tracking mark")
-        return False
+        return None
     state.apply(True, config.mode)
-    return True
+    return mark
 
 
 def return_credit(env, channel):
@@ -171,8 +173,9 @@ async def close(env, tracked, neighbour, faults):
 async def records_wait_across_applies(dut):
     """A locked 256-point channel holds no credit while its tracking records R0 to R4 and a
     data symbol arrive. Sixteen gain commits apply at cut tracking marks meanwhile: three
-    before R1, one before R2, four before R3 and eight before R4, so R0 to R3 see 16, 13, 12
-    and 8 applies after their start marks and R4 none. The offset moves by a tenth of a
+    before R1, one before R2, four before R3 and eight up to R4, the last at R4's own start
+    mark. So R0 to R3 see 16, 13, 12 and 8 applies after their start marks, and R4 is the
+    first symbol of the last configuration. The offset moves by a tenth of a
     spacing or less at each record, so every estimate that is used shows. Credits then come
     back one at a time, each after the previous record's decision. R0 to R3 must each count
     STALE_GENERATION and leave RESULT 2, STATE and the NCO word alone. R4 updates the loop as
@@ -197,7 +200,12 @@ async def records_wait_across_applies(dut):
     applies = 0
     waiting = []
     started = []
+    def send_record():
+        tracked.set_offset(ACQUIRED_OFFSET + RECORD_STEPS[len(waiting)])
+        return tracked.send(mm.TYPE_TRACKING)
+
     for group in (0, 3, 1, 4, 8):
+        carried = None
         for _ in range(group):
             applies += 1
             kp = gains[applies % 2]
@@ -207,11 +215,15 @@ async def records_wait_across_applies(dut):
             async def write_gains(word=gain_word):
                 await env.write(base + CH_TRACK_GAINS, word)
 
-            if not await apply_at_mark(env, tracked, write_gains, setup.config(), state, faults, f"apply {applies}"):
+            # R4's own start mark applies the last commit, so R4 is processed with it
+            carrier = send_record if applies == LAST_APPLY else None
+            mark = await apply_at_mark(env, tracked, write_gains, setup.config(), state, faults, f"apply {applies}", carrier)
+            if mark is None:
                 await close(env, tracked, neighbour, faults)
                 return
-        tracked.set_offset(ACQUIRED_OFFSET + RECORD_STEPS[len(waiting)])
-        waiting.append(tracked.send(mm.TYPE_TRACKING))
+            if carrier is not None:
+                carried = mark
+        waiting.append(carried if carried is not None else send_record())
         started.append(state.generation)
         await wait_until(env, lambda: waiting[-1].last_cycle is not None, 20000, 8)
     data = tracked.send(mm.TYPE_DATA)
@@ -333,7 +345,8 @@ async def mode_changes(dut, seed, write_back):
         async def write_config(value=word):
             await env.write(base + CH_CONFIG, value)
 
-        if not await apply_at_mark(env, tracked, write_config, setup.config(), state, faults, f"MODE {mode} ({toggle + 1})"):
+        mark = await apply_at_mark(env, tracked, write_config, setup.config(), state, faults, f"MODE {mode} ({toggle + 1})")
+        if mark is None:
             break
 
     # A write-back while the output is still held
