@@ -15,6 +15,7 @@ from env import (
     CH_STATUS,
     CH_TRACK_GAINS,
     SQNR_LIMIT_DB,
+    STATUS_DRAINING,
     STATUS_PENDING,
     Beat,
     ChannelSetup,
@@ -401,4 +402,70 @@ async def mode_changes(dut, seed, write_back):
         status = await env.read(base + CH_STATUS)
         if state_of(status) not in (tm.STATE_TRACKING, tm.STATE_LOCKED):
             faults.append(f"STATE {state_of(status)} after the acquisition")
+    await close(env, tracked, neighbour, faults)
+
+
+@cocotb.test(**watchdog(600_000))
+async def record_waits_across_disable_and_enable(dut):
+    """A locked 256-point channel's tracking record R0 is started and then held in the output,
+    while the channel is disabled and enabled again in automatic mode eight times (16 applies
+    at once, each enable only after STATUS.DRAINING has cleared). R0 leaves after the last
+    enable with its old symbol number, is captured, and must count STALE_GENERATION alone with
+    RESULT 2 unchanged and the channel acquiring. A pilot then acquires."""
+    env, tracked, trials, neighbour, loop, faults = await locked_start(dut, 94, latency=False)
+    if loop is None:
+        await close(env, tracked, neighbour, faults)
+        return
+    base = channel_base(0)
+    state = tm.ChannelState(state=tm.STATE_LOCKED, mode=1, enabled=True)
+    before = loop["before"]
+    records_before = len(env.scoreboard.records[0])
+    number = env.scoreboard.next_symbol[0]
+
+    # R0 is started and then held in the output
+    env.monitor.ready_probability = 0.0
+    dut.m_axis_tready.value = 0
+    symbol = tracked.send(mm.TYPE_TRACKING)
+    await wait_until(env, lambda: symbol.last_cycle is not None, 20000, 8)
+    await ClockCycles(dut.clk, 2000)
+    if not int(dut.m_axis_tvalid.value):
+        faults.append("testbench: no record waits at m_axis")
+    started = (state.generation, state.epoch)
+
+    # The ring drains once R0 has been read, which does not wait for the output
+    for cycle in range(8):
+        await env.configure(0, ChannelSetup(enable=False), pace=False)
+        state.apply(False, 0)
+        drained = False
+        for _ in range(200):
+            if not (await env.read(base + CH_STATUS)) & STATUS_DRAINING:
+                drained = True
+                break
+            await ClockCycles(dut.clk, 32)
+        if not drained:
+            faults.append(f"disable {cycle + 1}: STATUS.DRAINING still set with R0 read and held in the output")
+            break
+        await env.configure(0, tracked.plan.setup())
+        state.apply(True, 1)
+    env.log.info(f"R0 started at generation and epoch {started}, now {(state.generation, state.epoch)}")
+
+    # R0 keeps the symbol number of the enable it was accepted in
+    env.scoreboard.next_symbol[0] = number
+    env.monitor.ready_probability = 1.0
+    dut.m_axis_tready.value = 1
+    if not await env.wait_records(0, records_before + 1, 20000):
+        faults.append("R0 did not leave")
+        await close(env, tracked, neighbour, faults)
+        return
+    env.scoreboard.next_symbol[0] = 0
+    record = env.scoreboard.records[0][records_before]
+    await to_edge(dut, record.last_cycle + DECISION_MARGIN)
+    after = await snapshot(env, 0)
+    verdict = state.estimate_verdict(*started)
+    if verdict != "stale_generation":
+        faults.append(f"testbench: the model gives {verdict} for R0")
+    faults += stale_faults("R0", before, after, tm.STATE_ACQUIRING)
+
+    if not await trials.acquire("acquisition after the enables"):
+        faults.append("no acquisition after the enables")
     await close(env, tracked, neighbour, faults)
