@@ -114,8 +114,12 @@ module mcf_reorder_checker (
   release_matches_words_read :
   assert property (@(posedge clk) disable iff (off)
       released_total == read_total + longint'(buffer_count));
+  // The read enable sampled at a reset edge comes from the state before the
+  // reset, so the first cycle after a reset of one edge is not compared
   release_is_one_read :
-  assert property (@(posedge clk) disable iff (off) reorder_release_valid == $past(
+  assert property (@(posedge clk) disable iff (off) !$past(
+      off
+  ) |-> reorder_release_valid == $past(
       store_read_enable
   ));
 

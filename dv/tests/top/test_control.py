@@ -1242,10 +1242,7 @@ async def access_in_first_cycle_after_reset(dut):
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
 
 
-# Skipped because the reorder checker stops the run here. Its release_is_one_read compares
-# with $past(store_read_enable), which after a reset of one edge is the cycle before that edge.
-# With assertions off (+verilator+noassert) the test passes.
-@cocotb.test(skip=True, **watchdog(100_000))
+@cocotb.test(**watchdog(100_000))
 async def access_in_first_cycle_after_one_cycle_reset(dut):
     """rst_n is low for one edge only, in mid-traffic, so the readies must drop at the very
     edge that sees it."""
