@@ -342,8 +342,9 @@ Split threshold for Hanning
 For the Hanning window we set eta = 0.6 (SPLIT = 0x999A), so the odd pass
 runs for residuals beyond about 0.375. Three things fix the value. The
 figures come from the acquisition model in double precision with 16 pilots
-at least 7 bins apart, N = 256, D = 8 and 30 dB per pilot, 300 to 400 draws
-per residual.
+at least 7 bins apart, N = 256, D = 8 and 30 dB per pilot, 400 draws per
+residual. ``python3 scripts/split_threshold.py`` repeats the draws from a
+fixed seed and prints the table below.
 
 * Accuracy. The Q = 2 closed form is within about 10 % of the Q = 1
   inverse at every residual and better near 0, so splitting more often
@@ -377,25 +378,25 @@ instead.
      - Q = 2 RMS (spacings)
      - Q = 1 peak-to-mean, mean and lowest
    * - 0.40
+     - 0.0049
      - 0.0048
-     - 0.0048
-     - 3.78, 3.21
+     - 3.80, 3.30
    * - 0.44
-     - 0.0045
-     - 0.0045
-     - 3.5, 3.1
+     - 0.0050
+     - 0.0050
+     - 3.51, 3.13
    * - 0.48
-     - 0.0046
-     - 0.0051
-     - 3.25, 2.86
+     - 0.0047
+     - 0.0050
+     - 3.26, 2.87
    * - 0.49
-     - 0.0057
-     - 0.0051
-     - 3.2, 2.8
+     - 0.0056
+     - 0.0049
+     - 3.19, 2.77
    * - 0.50
      - 0.0098
-     - 0.0050
-     - 3.13, 2.66
+     - 0.0046
+     - 3.13, 2.69
 
 Final offset
 ------------
