@@ -12,6 +12,8 @@ import search_model as model
 
 NUM_RETENTION = 4
 NUM_CHANNELS = 16
+# Redraws of a stimulus that must meet conditions of its own
+DRAWS = 50
 
 
 def pack_config(pilots, range_d, detect, split):
@@ -453,13 +455,17 @@ def two_pass_jobs(bench, name, size, range_d, positions, samples, detect, split)
                 bench.grid_spectrum(samples, True))]
 
 
-def assert_outcome(job, outcome, shifts):
+def reference_gives(job, outcome, shifts):
     """Every result the reference allows has this outcome and a shift among shifts.
 
     A tone half a spacing off can leave the two Q = 1 peaks inside the error
     band of each other, so both shifts may be allowed there.
     """
-    assert all(allowed == outcome and shift in shifts for allowed, shift in job.allowed), (
+    return all(allowed == outcome and shift in shifts for allowed, shift in job.allowed)
+
+
+def assert_outcome(job, outcome, shifts):
+    assert reference_gives(job, outcome, shifts), (
         f"{job.describe()}: reference allows "
         f"{sorted((model.OUTCOME_NAMES[o], d) for o, d in job.allowed)}")
     assert job.result in job.allowed, job.describe()
@@ -544,20 +550,36 @@ async def detect_after_split(dut):
     await bench.start()
     range_d = 8
     detect = 1280
-    positions = bench.positions(0, 12, spacing=3)
-    phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
-    k = bench.random.randint(-range_d, range_d - 1)
-    samples = bench.pilot_symbol(0, positions, lambda index: [(k + 0.5, 1.0, phases[index])])
-    tone = two_pass_jobs(bench, f"tone at {k} + 1/2", 0, range_d, positions, samples, detect,
-                         32768)
-    noise = two_pass_jobs(bench, "noise", 0, range_d, positions,
-                          bench.pilot_symbol(0, positions, lambda index: [], snr_db=-20.0),
-                          detect, 32768)
+
+    # Pilots closer than D spacings put each other's tones into the other shifts and pull
+    # the Q = 2 ratio down (5.76 with stimulus seed 23), so we redraw until the pattern
+    # leaves DETECT well between the two grids
+    for _ in range(DRAWS):
+        positions = bench.positions(0, 12, spacing=3)
+        phases = [bench.random.uniform(0, 2 * np.pi) for _ in positions]
+        k = bench.random.randint(-range_d, range_d - 1)
+        samples = bench.pilot_symbol(0, positions,
+                                     lambda index: [(k + 0.5, 1.0, phases[index])])
+        tone = two_pass_jobs(bench, f"tone at {k} + 1/2", 0, range_d, positions, samples,
+                             detect, 32768)
+        even, doubled = tone
+        low = model.peak_to_mean(even.spectrum, positions, range_d, False)
+        high = model.peak_to_mean(doubled.spectrum, positions, range_d, True)
+        if (low < 0.8 * detect / 256 and high > 1.2 * detect / 256
+                and reference_gives(even, model.SPLIT, (k, k + 1))
+                and reference_gives(doubled, model.FOUND, (2 * k + 1,))):
+            break
+    for _ in range(DRAWS):
+        noise = two_pass_jobs(bench, "noise", 0, range_d, positions,
+                              bench.pilot_symbol(0, positions, lambda index: [], snr_db=-20.0),
+                              detect, 32768)
+        if (reference_gives(noise[0], model.SPLIT, range(-range_d, range_d + 1))
+                and reference_gives(noise[1], model.NO_PILOT,
+                                    range(-2 * range_d - 1, 2 * range_d + 2))):
+            break
+
     await bench.run(tone + noise)
     bench.summary()
-    even, doubled = tone
-    low = model.peak_to_mean(even.spectrum, positions, range_d, False)
-    high = model.peak_to_mean(doubled.spectrum, positions, range_d, True)
     dut._log.info(f"peak-to-mean {low:.2f} at Q = 1 and {high:.2f} at Q = 2, "
                   f"DETECT {detect / 256:.2f}")
     assert low < 0.8 * detect / 256 and high > 1.2 * detect / 256, "stimulus misses DETECT"
@@ -615,6 +637,11 @@ async def clean_pilot_at_fractional_offsets(dut):
         assert job.result == job.expected, job.describe()
 
 
+def clear_outcomes(jobs):
+    """Outcomes of the jobs whose reference allows one result only."""
+    return {outcome for job in jobs if len(job.allowed) == 1 for outcome, _ in job.allowed}
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def random_searches(dut):
     """Back-to-back searches over random patterns, sizes, grids, tags and table backpressure."""
@@ -622,6 +649,12 @@ async def random_searches(dut):
     await bench.start()
     bench.table_ready_chance = 0.6
     jobs = [bench.random_job(f"random {number}") for number in range(120)]
+
+    # Some stimulus seeds draw no clear case of an outcome in 120 jobs, so we draw on
+    while len(jobs) < 400 and clear_outcomes(jobs) != set(model.OUTCOME_NAMES):
+        jobs.append(bench.random_job(f"random {len(jobs)}"))
+    assert clear_outcomes(jobs) == set(model.OUTCOME_NAMES), "stimulus misses an outcome"
+
     await bench.run(jobs, gaps=True)
     bench.summary()
     assert bench.clear >= 0.9 * len(jobs), "too many results inside the error band"
@@ -645,11 +678,17 @@ async def reset_mid_search(dut):
     """A reset cuts a search short, and the next search runs as usual."""
     bench = SearchBench(dut, 6)
     await bench.start()
-    job = bench.random_job("cut", size=0, doubled=True, range_d=31)
+
+    # A search over a few pilots can end inside the 200 cycles before the reset
+    for _ in range(DRAWS):
+        job = bench.random_job("cut", size=0, doubled=True, range_d=31)
+        if len(job.positions) >= 16:
+            break
     await bench.load(job)
     await bench.request(job)
     for _ in range(bench.random.randint(5, 200)):
         await RisingEdge(dut.clk)
+    assert not bench.results, f"{job.describe()}: the search ended before the reset"
     dut.rst_n.value = 0
     for _ in range(bench.random.randint(1, 4)):
         await RisingEdge(dut.clk)
