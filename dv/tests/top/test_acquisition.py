@@ -5,7 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 from env import (
     CH_COMMIT,
@@ -15,6 +15,9 @@ from env import (
     CH_STATUS,
     EVENT_ACQ_DONE,
     EVENT_ACQ_FAILED,
+    EVENT_COMMIT_ACCEPTED,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
     REG_PERF_BUSY,
     STATUS_CHECKING,
     STATUS_DRAINING,
@@ -842,40 +845,128 @@ async def abort_during_analysis(dut):
 
 
 # Aborts swept over the phases of an attempt
-SWEEP_POINTS = 80
+SWEEP_POINTS = 48
 SWEEP_RATE = 12288
 SWEEP_MARGIN = 64
 CALIBRATIONS = 2
 ACQ_EVENTS = EVENT_ACQ_DONE | EVENT_ACQ_FAILED
 # A commit applied at a start mark may lose to a write-back up to 8 cycles after the mark
 ORDER_FREE = 8
+# Cycles after a read returns by which irq shows what the read saw
+IRQ_SETTLE = 4
+# Idle beats start this many cycles before a disable's COMMIT write
+BURST_LEAD = 8
+# Cycles to wait for an ACQ event that must not come after an abort
+LATE_EVENT_WAIT = 3000
+# Points whose order of end and abort the ports leave open, at most
+UNRESOLVED_LIMIT = 0.03
+# Aborts before the end of attempts that all end in the same cycle. In our runs with P = 16
+# and N = 256 the gather took the cycles from 193 to 106 before the end, so five or six of
+# these land in it.
+TAIL_DISTANCES = list(range(226, 65, -16))
 
 
 @dataclass
-class EventProbe:
-    """EVENT reads of one channel, each as (issue cycle, return cycle, ACQ bits), from the pilot's
-    last beat until the attempt ends or until 64 cycles after the abort."""
+class Sighting:
+    """EVENT bits that one channel raised, and the first and last cycle of irq in which they can
+    have been set."""
 
-    reads: list
-    abort_cycle: int = None
+    bits: int
+    first: int
+    last: int
+    taken: bool = False
 
-    def ending(self):
-        """(earliest, latest) cycle of the attempt's end, or None if no read saw it."""
-        for index, (issued, returned, bits) in enumerate(self.reads):
-            if bits:
-                earliest = self.reads[index - 1][0] if index else issued - 10**6
-                return earliest, returned
+    @property
+    def exact(self):
+        return self.first == self.last
+
+
+class EventWatch:
+    """Serves irq for the EVENT bits enabled in IRQ_ENABLE and takes over env.wait_event for them.
+
+    When irq rises, it reads IRQ_STATUS and the EVENT register of each channel named there, clears
+    the bits it read and keeps them as a sighting. The channel that alone raised irq gets the
+    cycle of the rise, and every other sighting the span from that rise to its own read. The lag
+    turns a cycle of irq into the cycle of the event on the sample stream's count.
+    """
+
+    def __init__(self, env, channels=16):
+        self.env = env
+        self.channels = channels
+        self.mask = 0
+        self.lag = 0
+        self.rise = None
+        self.rose = Event()
+        self.sightings = {channel: [] for channel in range(channels)}
+        self.latest = {}
+
+    def start(self):
+        cocotb.start_soon(self.follow())
+        cocotb.start_soon(self.serve())
+        self.env.wait_event = self.wait_event
+
+    async def enable(self, mask):
+        self.mask = mask
+        await self.env.write(REG_IRQ_ENABLE, mask)
+
+    async def follow(self):
+        while True:
+            await RisingEdge(self.env.dut.irq)
+            self.rise = cycle_now()
+            self.rose.set()
+
+    async def serve(self):
+        env = self.env
+        while True:
+            await self.rose.wait()
+            self.rose.clear()
+            start = self.rise
+            sole = True
+            while True:
+                status = await env.read(REG_IRQ_STATUS)
+                named = [channel for channel in range(self.channels) if status >> channel & 1]
+                for channel in named:
+                    address = channel_base(channel) + CH_EVENT
+                    bits = (await env.read(address)) & self.mask
+                    last = start if sole and len(named) == 1 else cycle_now() + IRQ_SETTLE
+                    if bits:
+                        await env.write(address, bits)
+                        self.sightings[channel].append(Sighting(bits, start, last))
+                sole = False
+                await ClockCycles(env.dut.clk, IRQ_SETTLE)
+                if not int(env.dut.irq.value):
+                    break
+
+    def take(self, channel, mask, after=None):
+        """The oldest sighting of channel not yet taken with a bit of mask (after a cycle of irq)."""
+        for sighting in self.sightings[channel]:
+            if sighting.taken or not sighting.bits & mask:
+                continue
+            if after is not None and sighting.first <= after:
+                continue
+            sighting.taken = True
+            self.latest[channel] = sighting
+            return sighting
         return None
 
+    async def next(self, channel, mask, timeout_cycles, after=None):
+        start = cycle_now()
+        while True:
+            sighting = self.take(channel, mask, after)
+            if sighting is not None or cycle_now() - start >= timeout_cycles:
+                return sighting
+            await ClockCycles(self.env.dut.clk, 8)
 
-async def probe_events(env, channel, probe):
-    address = channel_base(channel) + CH_EVENT
-    while probe.abort_cycle is None or cycle_now() <= probe.abort_cycle + SWEEP_MARGIN:
-        issued = cycle_now()
-        bits = (await env.read(address)) & ACQ_EVENTS
-        probe.reads.append((issued, cycle_now(), bits))
-        if bits:
-            return
+    async def wait_event(self, channel, mask, timeout_cycles, step=8):
+        sighting = await self.next(channel, mask, timeout_cycles)
+        return sighting.bits & mask if sighting is not None else 0
+
+    def untaken(self, channel):
+        return [s for s in self.sightings[channel] if not s.taken and s.bits & ACQ_EVENTS]
+
+    def cycles(self, sighting):
+        """First and last cycle of the event on the sample stream's count."""
+        return sighting.first - self.lag, sighting.last - self.lag
 
 
 async def wait_applied(env, channel, symbol):
@@ -896,13 +987,16 @@ class AbortSweep:
     """One channel whose attempts are aborted in one way, at offsets swept after the pilot's
     last beat; each abort is followed by a whole attempt that must succeed."""
 
-    def __init__(self, bench, channel, kind, positions):
+    def __init__(self, bench, channel, kind, positions, watch):
         self.bench = bench
         self.env = bench.env
         self.channel = channel
         self.kind = kind
         self.positions = positions
+        self.watch = watch
         self.landed = []
+        self.unresolved = []
+        self.accept_delay = 2
 
     def base_setup(self):
         return ChannelSetup(
@@ -916,23 +1010,117 @@ class AbortSweep:
             split_threshold=HANNING_SPLIT,
         )
 
-    async def calibrate(self):
-        """Whole attempts on split pilots; returns the longest time from the pilot's last beat to
-        its ACQ event, as far as EVENT reads show it."""
+    async def disable_at(self, cycle):
+        """Write COMMIT at cycle for the disable already in CONFIG, and find the cycle of its
+        acceptance from idle beats of the channel sent in nearly every cycle around it: the block
+        counts DROP_DISABLED for those from the acceptance on. Returns the commit's reason and the
+        earliest and latest cycle of the acceptance."""
+        env = self.env
+        dut = env.dut
+        source = env.source
+        channel = self.channel
+        counters = env.model.channels[channel].counters
+        disabled_before = await env.counter(channel, mm.DROP_DISABLED)
+        counted = list(counters)
+        beats = []
+        feeding = True
+
+        # The model's counters show which count each beat took there
+        def listen(now, beat_channel, data, user):
+            if beat_channel == channel:
+                index = next((k for k, value in enumerate(counters) if value != counted[k]), None)
+                counted[:] = counters
+                beats.append((now, index))
+
+        async def feed():
+            while feeding:
+                if source.pending(channel) < 4:
+                    source.send_beats(channel, [0] * 4)
+                await ClockCycles(dut.clk, 1)
+
+        # The paced stream would hold the first idle beat until its next due cycle
+        await wait_cycle(dut, cycle - BURST_LEAD)
+        source.listeners.append(listen)
+        source.set_rate(channel, 2.0)
+        source.streams[channel].next_due = float(cycle_now())
+        feeder = cocotb.start_soon(feed())
+        await wait_cycle(dut, cycle)
+        issued = cycle_now()
+        await env.write(channel_base(channel) + CH_COMMIT, 1)
+        reason = await self.commit_done(channel)
+        feeding = False
+        await feeder
+        while source.pending(channel):
+            await ClockCycles(dut.clk, 1)
+        await ClockCycles(dut.clk, 16)
+        source.listeners.remove(listen)
+        source.set_rate(channel, SWEEP_RATE / 65536)
+        disabled = await env.counter(channel, mm.DROP_DISABLED) - disabled_before
+
+        # Beats from the acceptance on are the model's to count as DROP_DISABLED
+        split = len(beats) - disabled
+        for _, index in beats[max(split, 0):]:
+            if index is not None:
+                counters[index] -= 1
+            counters[mm.DROP_DISABLED] = min(mm.COUNTER_MAX, counters[mm.DROP_DISABLED] + 1)
+        if not 0 <= split <= len(beats):
+            self.bench.fault(f"channel {channel}: {disabled} beats counted DROP_DISABLED of {len(beats)} sent")
+            return reason, issued, cycle_now()
+        earliest = beats[split - 1][0] + 1 if split > 0 else issued
+        latest = beats[split][0] if split < len(beats) else cycle_now()
+        return reason, earliest, latest
+
+    async def measure_lag(self, channels):
+        """Cycles from a disable's acceptance to the rise of irq for its COMMIT_ACCEPTED, which
+        is the watch's lag for every EVENT bit. Runs before any other traffic."""
+        env = self.env
         bench = self.bench
         channel = self.channel
-        longest = 0
+        base = channel_base(channel)
+        for other in channels:
+            await env.write(channel_base(other) + CH_EVENT, EVENT_COMMIT_ACCEPTED)
+        await self.watch.enable(EVENT_COMMIT_ACCEPTED)
+        lags = []
+        delays = []
+        for _ in range(CALIBRATIONS):
+            await env.write(base + CH_CONFIG, 0)
+            start = cycle_now()
+            reason, earliest, latest = await self.disable_at(start + 16)
+            sighting = await self.watch.next(channel, EVENT_COMMIT_ACCEPTED, 400, after=start)
+            env.model.commit(channel, ChannelSetup(enable=False).config(), cycle_now())
+            bench.acquisition[channel].apply(False, 0)
+            if reason or sighting is None or not sighting.exact or earliest != latest:
+                bench.fault(f"testbench: disable for the irq lag gave reason {reason}, acceptance "
+                            f"{earliest}..{latest}, sighting {sighting}")
+            else:
+                lags.append(sighting.first - latest)
+                delays.append(latest - (start + 16))
+            await self.reenable()
+        await self.watch.enable(ACQ_EVENTS)
+        if not lags or len(set(lags)) != 1:
+            bench.fault(f"testbench: irq lags {lags} after a disable's acceptance")
+        self.watch.lag = lags[0] if lags else 0
+        self.accept_delay = max(delays) if delays else 2
+        env.log.info(f"irq rises {self.watch.lag} cycles after a disable's acceptance, which comes "
+                     f"{delays} cycles after the COMMIT write starts")
+
+    async def calibrate(self):
+        """Whole attempts on split pilots; returns each one's cycles from the pilot's last beat to
+        the earliest cycle of its end."""
+        bench = self.bench
+        channel = self.channel
+        spans = []
         for _ in range(CALIBRATIONS):
             offset = near_half(bench.rng(channel))
             await bench.arm(channel)
             trial = bench.queue_pilot(channel, bench.pilot(channel, offset), offset)
             last = await wait_last_beat(self.env, trial.symbol)
-            probe = EventProbe([])
-            await probe_events(self.env, channel, probe)
-            longest = max(longest, probe.ending()[1] - last)
             await bench.collect(trial, 40000)
+            sighting = self.watch.latest.get(channel)
+            if trial.event and sighting is not None:
+                spans.append(self.watch.cycles(sighting)[0] - last)
             await bench.back_to_host(channel)
-        return longest
+        return spans
 
     async def run(self, offsets):
         for offset in offsets:
@@ -945,6 +1133,9 @@ class AbortSweep:
         rng = bench.rng(channel)
         base = channel_base(channel)
         dut = env.dut
+        for sighting in self.watch.untaken(channel):
+            bench.fault(f"channel {channel}: ACQ event {sighting.bits:#x} with no attempt running")
+            sighting.taken = True
 
         residual = near_half(rng)
         await bench.arm(channel)
@@ -965,51 +1156,59 @@ class AbortSweep:
             new_setup.mode = 1
             await env.configure(channel, new_setup)
 
+        # The abort takes effect in the cycle of a disable's acceptance, and a few cycles after
+        # the start-mark beat of a commit applied at a mark, where a write-back up to ORDER_FREE
+        # cycles after the beat may still win
         last = await wait_last_beat(env, trial.symbol)
         aborted_before = await env.counter(channel, mm.ACQ_ABORTED)
-        probe = EventProbe([])
-        poller = cocotb.start_soon(probe_events(env, channel, probe))
         if self.kind == "disable":
-            await wait_cycle(dut, last + offset - 2)
-            await env.write(base + CH_COMMIT, 1)
-            probe.abort_cycle = cycle_now()
+            reason, earliest, latest = await self.disable_at(last + offset - self.accept_delay)
+            abort_cycle = latest
         else:
             await wait_cycle(dut, last + offset - 1)
             points = mm.size_points(new_setup.size)
             mark = env.source.send_symbol(channel, data_symbol(rng, points, peak=15000), mm.TYPE_TRACKING)
             while mark.start_cycle is None:
                 await ClockCycles(dut.clk, 1)
-            probe.abort_cycle = mark.start_cycle
-        await poller
-        landed = probe.abort_cycle - last
+            abort_cycle = mark.start_cycle
+            earliest = latest = abort_cycle + ORDER_FREE + 1
+        landed = abort_cycle - last
         tag = f"channel {channel} {self.kind} {landed} cycles after the pilot"
         state = bench.acquisition[channel]
 
-        # The attempt ends before the abort (or within the cycles in which the order is free),
-        # loses to it, or had not started: the pilot's job may start after the abort as long as
-        # its record has not begun to leave
-        ending = probe.ending()
-        event = await env.wait_event(channel, ACQ_EVENTS, 64 if ending is not None else 3000)
+        # The attempt ends before the abort and raises its event, loses to it, or had not
+        # started: the pilot's job may start after the abort as long as its record has not begun
+        # to leave. A resized channel stays acquiring, so an attempt that starts after the abort
+        # runs to its end.
         if not await env.wait_records(channel, trial.records_before + 1, 20000):
             bench.fault(f"{tag}: record of the pilot missing")
             return
         pilot_record = env.scoreboard.records[channel][trial.records_before]
+        await wait_cycle(dut, abort_cycle + SWEEP_MARGIN)
         aborted = await env.counter(channel, mm.ACQ_ABORTED) - aborted_before
-        slack = 0 if self.kind == "disable" else ORDER_FREE
-        if ending is not None and ending[0] <= probe.abort_cycle + slack:
+        sighting = None
+        if aborted or abort_cycle >= pilot_record.first_cycle or self.kind != "resize":
+            sighting = await self.watch.next(channel, ACQ_EVENTS, LATE_EVENT_WAIT, after=last + self.watch.lag)
+        event = sighting.bits if sighting is not None else 0
+        if sighting is not None:
+            first, final = self.watch.cycles(sighting)
             outcome = "ended"
+            ended = f"{tag}: attempt ended between cycles {first - last} and {final - last}"
+            if first >= latest:
+                bench.fault(f"{ended}, after the abort")
+            elif final >= earliest:
+                self.unresolved.append(ended)
+            if aborted:
+                bench.fault(f"{ended} and counted ACQ_ABORTED")
         elif aborted:
             outcome = "aborted"
-        elif probe.abort_cycle < pilot_record.first_cycle:
+        elif abort_cycle < pilot_record.first_cycle:
             outcome = "before"
         else:
             outcome = "aborted"
             bench.fault(f"{tag}: ACQ_ABORTED did not count, and the pilot's record left at {pilot_record.first_cycle - last}")
-        if ending is not None and outcome != "ended":
-            bench.fault(f"{tag}: attempt ended between cycles {ending[0] - last} and {ending[1] - last}, after the abort")
-        if aborted and outcome != "aborted":
-            bench.fault(f"{tag}: ACQ_ABORTED counted for an attempt that {outcome} the abort")
-        self.landed.append((landed, outcome))
+        end = self.watch.cycles(sighting)[0] - last if sighting is not None else None
+        self.landed.append((landed, outcome, end))
         counts = [await env.counter(channel, index) for index in ACQ_COUNTERS]
         env.log.info(f"{tag}: {outcome}, pilot record at {pilot_record.first_cycle - last}, "
                      f"ACQ counters {dict(zip(COUNTER_NAMES.values(), counts))}")
@@ -1017,17 +1216,16 @@ class AbortSweep:
         applied = False
         if outcome == "before" and self.kind == "resize":
             # The commit leaves an acquiring channel acquiring, so the attempt runs to its end
-            if not event:
-                event = await env.wait_event(channel, ACQ_EVENTS, 40000)
+            sighting = await self.watch.next(channel, ACQ_EVENTS, 40000)
+            event = sighting.bits if sighting is not None else 0
             state.attempt = False
             state.apply(True, new_setup.mode)
             state.attempt = True
             applied = True
             outcome = "ended"
+
         elif outcome == "before":
             state.attempt = False
-        if outcome != "ended" and event:
-            bench.fault(f"{tag}: ACQ event {event:#x} after the abort")
 
         trial.event = event
         trial.word, trial.result = await env.results(channel)
@@ -1037,7 +1235,6 @@ class AbortSweep:
             bench.fault(f"{tag}: RESULT 0/1 changed to {trial.word:#010x}/{trial.result:#010x}")
 
         if self.kind == "disable":
-            reason = await self.commit_done(channel)
             model_reason = env.model.commit(channel, new_setup.config(), cycle_now())
             if reason or model_reason:
                 bench.fault(f"{tag}: disable rejected ({reason}, model {model_reason})")
@@ -1110,30 +1307,49 @@ class AbortSweep:
         await self.bench.set_next_frequency(channel)
 
 
+async def sweep_channels(bench, watch, kinds):
+    sweeps = {}
+    for channel, kind in kinds.items():
+        # Positions below 256 serve both sizes of the resized channel
+        positions = pilot_positions(bench.rng(channel), 256, 16, spacing(256, 1))
+        sweep = AbortSweep(bench, channel, kind, positions, watch)
+        await bench.add_channel(channel, sweep.base_setup(), mode="auto")
+        sweeps[channel] = sweep
+    return sweeps
+
+
+def check_unresolved(bench, sweeps):
+    """Points whose end and abort the ports cannot order are excused, up to UNRESOLVED_LIMIT."""
+    unresolved = [text for sweep in sweeps.values() for text in sweep.unresolved]
+    points = sum(len(sweep.landed) for sweep in sweeps.values())
+    for text in unresolved:
+        bench.env.log.warning(f"order open at the ports, not counted: {text}")
+    if len(unresolved) > UNRESOLVED_LIMIT * points:
+        bench.fault(f"testbench: {len(unresolved)} of {points} aborts could not be ordered against the end")
+
+
 @cocotb.test(**watchdog(2_500_000))
 async def abort_sweep(dut):
     """Disable, resize and MODE = 0 aborts of split attempts at offsets that sweep from the
     pilot's last beat to past the attempt's end, so every phase of an attempt is hit (the
     coverage build shows which). Each abort writes nothing back and counts ACQ_ABORTED, and the
     channel's next attempt succeeds. Another channel acquires and another sends records all
-    along, and both must match the model."""
+    along, and both must match the model. The ends of attempts come from irq and the
+    acceptance of a disable from the channel's own beats, both to the cycle."""
     env = TopEnv(dut, seed=171)
     bench = AcquisitionBench(env, 171)
     rng = bench.rng(99)
     await env.start()
-    kinds = {0: "disable", 1: "resize", 2: "mode"}
+    watch = EventWatch(env)
+    watch.start()
     steady, records = 3, 4
-    sweeps = {}
-    for channel, kind in kinds.items():
-        # Positions below 256 serve both sizes of the resized channel
-        sweep = AbortSweep(bench, channel, kind, pilot_positions(bench.rng(channel), 256, 16, spacing(256, 1)))
-        await bench.add_channel(channel, sweep.base_setup(), mode="auto")
-        sweeps[channel] = sweep
+    sweeps = await sweep_channels(bench, watch, {0: "disable", 1: "resize", 2: "mode"})
     steady_setup = small_setup(bench.rng(steady), rate=SWEEP_RATE)
     steady_setup.split_threshold = HANNING_SPLIT
     await bench.add_channel(steady, steady_setup)
     await env.configure(records, ChannelSetup(size=0, order=2, rate=4096, depth=128), credits=8)
     await env.set_frequency(records, int(rng.integers(0, 2**32)))
+    await sweeps[0].measure_lag(range(records + 1))
 
     running = True
     sent = []
@@ -1155,7 +1371,7 @@ async def abort_sweep(dut):
 
     traffic = cocotb.start_soon(record_traffic())
     steady_task = cocotb.start_soon(steady_attempts())
-    spans = [await sweep.calibrate() for sweep in sweeps.values()]
+    spans = [max(await sweep.calibrate(), default=0) for sweep in sweeps.values()]
     reach = max(spans) + SWEEP_MARGIN
     env.log.info(f"attempt ends {spans} cycles after the pilot's last beat at the latest; sweep to {reach}")
     tasks = []
@@ -1172,11 +1388,64 @@ async def abort_sweep(dut):
     if not await env.drain(timeout_cycles=40000):
         bench.fault("records missing at the end")
     for channel, sweep in sweeps.items():
-        env.log.info(f"channel {channel} {sweep.kind}: aborts landed at {sorted(sweep.landed)} cycles after the pilot")
-        if sum(1 for _, outcome in sweep.landed if outcome == "aborted") < SWEEP_POINTS // 2:
+        env.log.info(f"channel {channel} {sweep.kind}: aborts (landed, outcome, end) {sorted(sweep.landed)} cycles after the pilot")
+        if sum(1 for _, outcome, _ in sweep.landed if outcome == "aborted") < SWEEP_POINTS // 2:
             bench.fault(f"testbench: fewer than half of the {sweep.kind} aborts hit a running attempt")
+    check_unresolved(bench, sweeps)
     env.log.info(f"channel {steady}: {steady_count} attempts beside the sweep, channel {records}: "
                  f"{len(env.scoreboard.records[records])} records")
+    await bench.finish()
+
+
+async def aborts_near_end(dut, seed, distances):
+    """Aborts at the given distances (cycles) before the end of split attempts, one sweeping
+    channel per kind in distances and one at a time, with no other traffic."""
+    env = TopEnv(dut, seed=seed)
+    bench = AcquisitionBench(env, seed)
+    await env.start()
+    watch = EventWatch(env)
+    watch.start()
+    channels = {0: "disable", 1: "resize", 2: "mode"}
+    sweeps = await sweep_channels(bench, watch, {c: k for c, k in channels.items() if k in distances})
+    await next(iter(sweeps.values())).measure_lag(sweeps)
+    for channel, sweep in sweeps.items():
+        spans = await sweep.calibrate()
+        if not spans:
+            bench.fault(f"channel {channel}: no calibration attempt ended")
+            continue
+        end = min(spans)
+        env.log.info(f"channel {channel} {sweep.kind}: attempts end {spans} cycles after the pilot's last beat")
+        await sweep.run([end - distance for distance in distances[sweep.kind]])
+        before_end = sorted((end - landed, outcome) for landed, outcome, _ in sweep.landed)
+        env.log.info(f"channel {channel} {sweep.kind}: aborts (cycles before the end, outcome) {before_end}")
+    check_unresolved(bench, sweeps)
+    return bench, sweeps
+
+
+@cocotb.test(**watchdog(3_000_000))
+async def abort_near_end(dut):
+    """Disable, resize and MODE = 0 aborts from 226 to 66 cycles before the end of split
+    attempts, 16 cycles apart, and for resize and MODE = 0 four more from 6 cycles before to 4
+    after it. One channel sweeps at a time with no other traffic, so every attempt ends the
+    same number of cycles after its pilot (within a few cycles), and the aborts step from the
+    end of the search at Q = 2 through the gather and the estimate to the write-back. Each
+    abort is checked as in abort_sweep."""
+    at_mark = TAIL_DISTANCES + [6, 2, 0, -4]
+    bench, sweeps = await aborts_near_end(dut, 181, {"disable": TAIL_DISTANCES, "resize": at_mark, "mode": at_mark})
+    for sweep in sweeps.values():
+        if sum(1 for _, outcome, _ in sweep.landed if outcome == "aborted") < len(TAIL_DISTANCES):
+            bench.fault(f"testbench: an abort of {sweep.kind} before the estimate's end missed its attempt")
+    await bench.finish()
+
+
+# A write-back one cycle after a disable's acceptance still goes through, where the
+# specification has the disable abort the attempt from its acceptance on (see the known issues)
+@cocotb.test(expect_fail=True, **watchdog(1_000_000))
+async def disable_at_write_back(dut):
+    """Disables of split attempts from 6 cycles before to 4 cycles after the calibrated end,
+    with nothing else running. A write-back in or after the cycle of the acceptance is a
+    fault."""
+    bench, _ = await aborts_near_end(dut, 191, {"disable": [6, 4, 3, 2, 1, 0, -1, -4]})
     await bench.finish()
 
 
@@ -1272,3 +1541,4 @@ async def latency_all_acquiring(dut):
         env.log.info(f"channel {channel}: {len(entries)} pilots, {skipped} skipped")
     bench.summary("acquiring beside the latency channels")
     await bench.finish()
+

@@ -26,6 +26,7 @@ ACQUISITION_PARTS = {
     "cases": ["split_peaks", "range_edges", "split_while_buffers_held",
               "small_records_beside_doubled_analysis", "abort_during_analysis"],
     "sweep": ["abort_sweep"],
+    "tail": ["abort_near_end", "disable_at_write_back"],
     "latency": ["latency_all_acquiring"],
 }
 
