@@ -852,7 +852,7 @@ CALIBRATIONS = 2
 ACQ_EVENTS = EVENT_ACQ_DONE | EVENT_ACQ_FAILED
 # A commit applied at a start mark may lose to a write-back up to 8 cycles after the mark
 ORDER_FREE = 8
-# Cycles after a read returns by which irq shows what the read saw
+# Margin for irq to follow a read or a clear
 IRQ_SETTLE = 4
 # Idle beats start this many cycles before a disable's COMMIT write
 BURST_LEAD = 8
@@ -928,7 +928,7 @@ class EventWatch:
                 for channel in named:
                     address = channel_base(channel) + CH_EVENT
                     bits = (await env.read(address)) & self.mask
-                    last = start if sole and len(named) == 1 else cycle_now() + IRQ_SETTLE
+                    last = start if sole and len(named) == 1 else cycle_now() + self.lag + IRQ_SETTLE
                     if bits:
                         await env.write(address, bits)
                         self.sightings[channel].append(Sighting(bits, start, last))
@@ -1442,10 +1442,11 @@ async def abort_near_end(dut):
 # specification has the disable abort the attempt from its acceptance on (see the known issues)
 @cocotb.test(expect_fail=True, **watchdog(1_000_000))
 async def disable_at_write_back(dut):
-    """Disables of split attempts from 6 cycles before to 4 cycles after the calibrated end,
-    with nothing else running. A write-back in or after the cycle of the acceptance is a
-    fault."""
-    bench, _ = await aborts_near_end(dut, 191, {"disable": [6, 4, 3, 2, 1, 0, -1, -4]})
+    """Disables of split attempts in every cycle from 12 cycles before to 4 cycles after the
+    calibrated end, with nothing else running. Attempts end within about 13 cycles of each
+    other here, so some disables come one cycle before the write-back. A write-back in or
+    after the cycle of the acceptance is a fault."""
+    bench, _ = await aborts_near_end(dut, 191, {"disable": list(range(12, -5, -1))})
     await bench.finish()
 
 
