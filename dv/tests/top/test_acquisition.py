@@ -1438,14 +1438,15 @@ async def abort_near_end(dut):
     await bench.finish()
 
 
-# A write-back one cycle after a disable's acceptance still goes through, where the
-# specification has the disable abort the attempt from its acceptance on (see the known issues)
+# A write-back in the cycle of a disable's acceptance or in the cycle after it still goes
+# through, where the specification has the disable abort the attempt from its acceptance on
+# (see the known issues)
 @cocotb.test(expect_fail=True, **watchdog(1_000_000))
 async def disable_at_write_back(dut):
     """Disables of split attempts in every cycle from 12 cycles before to 4 cycles after the
     calibrated end, with nothing else running. Attempts end within about 13 cycles of each
-    other here, so some disables come one cycle before the write-back. A write-back in or
-    after the cycle of the acceptance is a fault."""
+    other here, so some disables land in or just before the cycle of the write-back. A
+    write-back in or after the cycle of the acceptance is a fault."""
     bench, _ = await aborts_near_end(dut, 191, {"disable": list(range(12, -5, -1))})
     await bench.finish()
 
