@@ -1122,9 +1122,11 @@ class AbortSweep:
             await bench.back_to_host(channel)
         return spans
 
-    async def run(self, offsets):
+    async def run(self, offsets, stop_at_fault=False):
         for offset in offsets:
             await self.point(offset)
+            if stop_at_fault and self.bench.faults:
+                return
 
     async def point(self, offset):
         bench = self.bench
@@ -1397,7 +1399,7 @@ async def abort_sweep(dut):
     await bench.finish()
 
 
-async def aborts_near_end(dut, seed, distances):
+async def aborts_near_end(dut, seed, distances, stop_at_fault=False):
     """Aborts at the given distances (cycles) before the end of split attempts, one sweeping
     channel per kind in distances and one at a time, with no other traffic."""
     env = TopEnv(dut, seed=seed)
@@ -1415,7 +1417,7 @@ async def aborts_near_end(dut, seed, distances):
             continue
         end = min(spans)
         env.log.info(f"channel {channel} {sweep.kind}: attempts end {spans} cycles after the pilot's last beat")
-        await sweep.run([end - distance for distance in distances[sweep.kind]])
+        await sweep.run([end - distance for distance in distances[sweep.kind]], stop_at_fault)
         before_end = sorted((end - landed, outcome) for landed, outcome, _ in sweep.landed)
         env.log.info(f"channel {channel} {sweep.kind}: aborts (cycles before the end, outcome) {before_end}")
     check_unresolved(bench, sweeps)
@@ -1444,11 +1446,22 @@ async def abort_near_end(dut):
 @cocotb.test(expect_fail=True, **watchdog(1_000_000))
 async def disable_at_write_back(dut):
     """Disables of split attempts in every cycle from 12 cycles before to 4 cycles after the
-    calibrated end, with nothing else running. Attempts end within about 13 cycles of each
-    other here, so some disables land in or just before the cycle of the write-back. A
-    write-back in or after the cycle of the acceptance is a fault."""
-    bench, _ = await aborts_near_end(dut, 191, {"disable": list(range(12, -5, -1))})
-    await bench.finish()
+    calibrated end, with nothing else running, in up to three rounds that stop at the first
+    fault. Attempts end within about 13 cycles of each other here, so some disables land in
+    or just before the cycle of the write-back. A write-back in or after the cycle of the
+    acceptance is a fault."""
+    bench, _ = await aborts_near_end(dut, 191, {"disable": list(range(12, -5, -1)) * 3}, stop_at_fault=True)
+
+    # Only the known fault may count as the expected failure, so any other ends as an error
+    await bench.check_counters()
+    try:
+        await bench.env.finish()
+    except AssertionError as error:
+        raise RuntimeError(f"unexpected: {error}") from error
+    others = [text for text in bench.faults if not text.endswith("after the abort")]
+    if others:
+        raise RuntimeError(f"unexpected fault: {others[0]}")
+    assert not bench.faults, f"{len(bench.faults)} faults, first: {bench.faults[0]}"
 
 
 # Latency with every other channel acquiring
