@@ -94,7 +94,7 @@ def with_checkers(sources):
 
 
 def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sources=(),
-        seed=None, part=None):
+        seed=None, part=None, vary_stimulus=False):
     """Build the model and run each cocotb module in it; fail on any failure.
 
     Testbenches with the same top, sources and parameters share one model in
@@ -103,7 +103,8 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
     of the source tree. A run with an explicit seed takes its random initial state from
     that seed and works in <module>/seed<seed> of that folder. It reuses the model,
     because the seed is a plusarg, and the stimulus seed of the cocotb modules stays
-    SIM_SEED, so every initial state sees the same stimulus. A part (name, tests) runs only
+    SIM_SEED, so every initial state sees the same stimulus, unless vary_stimulus is set,
+    which gives the cocotb modules the same seed as the initial state. A part (name, tests) runs only
     those cocotb tests of the modules and works in <module>/<name>.
     """
     if seed is None:
@@ -147,7 +148,7 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
             build_dir=model_dir,
             test_dir=module_dir,
             testcase=testcase,
-            seed=SIM_SEED,
+            seed=seed if vary_stimulus else SIM_SEED,
             plusargs=plusargs(seed),
             extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv"),
                                                       os.environ.get("PYTHONPATH", "")])},
