@@ -74,6 +74,31 @@ Targets and aims not met
        them unbounded needs the queue and in-flight invariants of the wait
        proof moved into that harness.
 
+Failing tests
+-------------
+
+These tests stay in the suite with an expected-failure marker, so they
+report an unexpected pass once the fault is gone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Fault
+   * - ``top/test_acquisition.py`` disable_at_write_back
+     - The test sees an acquisition written back in the cycle in which a
+       disable of its channel is accepted and in the cycle after it. The
+       specification has the disable abort the attempt from its acceptance
+       on. RESULT and the pending NCO word of the channel being disabled are
+       written, and ACQ_SUCCESS counts. Either the specification gets an
+       order-free window after a disable or the abort must reach the
+       acquisition in the acceptance cycle. The expected failure depends on
+       one of its disables landing in that window, so an unexpected pass
+       after a timing change means the window was missed, not fixed.
+   * - ``make formal`` task ``wait_base``
+     - The plain idle bound of LEVELS + 8 cycles, see above.
+
 Weaknesses found by review, probes or reasoning
 -----------------------------------------------
 
@@ -121,25 +146,19 @@ Weaknesses found by review, probes or reasoning
        assert both. A lost descriptor or estimate would leave a count one too
        high, so later estimates of that channel could be marked stale, or a
        stale one missed, until reset.
-   * - Abort sweep resolution
-     - ``top/test_acquisition.py`` abort_sweep sees the end of an attempt
-       by reading EVENT every 5 to 15 cycles and takes a disable's
-       acceptance as its COMMIT write response, so a write-back a few
-       cycles after a disable could pass as an attempt that ended before
-       it. The gather phase is hit by a disable once in 240 aborts, so a
-       change of timing can lose that cover point.
-   * - Split threshold figures
-     - The draws behind the table of the Hanning split threshold in
-       ``doc/acquisition.rst`` came from a short script over the
-       acquisition model that is not in the repository.
+   * - EVENT and irq timing not specified
+     - The specification does not give the cycle in which an EVENT bit is
+       set relative to its event, nor the lag of ``irq``.
+       ``top/test_acquisition.py`` measures the lag on COMMIT_ACCEPTED and
+       assumes it for ACQ_DONE and ACQ_FAILED.
+   * - Aborts whose order the ports leave open
+     - abort_sweep excuses up to 3 % of its points when another channel's
+       event hid the attempt's end from ``irq`` and the bounds straddle the
+       abort. None occurred in its runs.
    * - Unreachable state defaults count as uncovered branches
      - The ``default`` arms of fully decoded state registers in the coarse
        search, the commit check and the retention owner are counted
        against the branch figure, with no exclusion.
-   * - Coarse-search unit test on other stimulus seeds
-     - ``units/search`` detect_after_split checks its own stimulus and
-       fails with stimulus seed 23, so the unit tests vary only the initial
-       state and keep stimulus seed 7.
    * - Mutant M22 waived
      - The reset value of the reorder's read slot is never read before it is
        loaded, so the mutant is equivalent, but eqy's partitioning does not
