@@ -37,7 +37,7 @@ SYNTH_JOBS ?= 4
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-top coverage \
-	coverage-report mutants formal synth pnr clean
+	coverage-report mutants formal synth gatesim pnr clean
 
 all: ci
 
@@ -124,6 +124,13 @@ pnr:
 	    > $(PNR_DIR)/$$unit/flow.log 2>&1 || { echo "pnr: $$unit failed"; status=1; }; \
 	done; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) && exit $$status
+
+# Gate-level run of the netlists of make synth in Icarus, from X (outside ci)
+gatesim: $(addprefix $(SYNTH_DIR)/netlist_,$(addsuffix .v,$(SYNTH_UNITS)))
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/tests/gate/gatesim.py $(SYNTH_DIR)
+
+$(SYNTH_DIR)/coarse.il: | $(SYNTH_LIBS)
+	$(SYNTH_ENV) SYNTH_STAGE=elaborate $(YOSYS) -q -l $(SYNTH_DIR)/elaborate.log -c syn/synth.tcl
 
 $(SYNTH_DIR)/netlist_%.v: $(SYNTH_DIR)/coarse.il
 	$(SYNTH_ENV) SYNTH_STAGE=map SYNTH_UNIT=$* $(YOSYS) -q -l $(SYNTH_DIR)/map_$*.log -c syn/synth.tcl

@@ -1,0 +1,79 @@
+"""Runs gate_top on the netlists of make synth in Icarus with the ASAP7 cell models."""
+
+import os
+import sys
+import time
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+UNITS = ("mcf_top", "mcf_ingress", "mcf_scheduler", "mcf_derotator", "mcf_fft", "mcf_retention",
+         "mcf_window_combiner", "mcf_registers", "mcf_acquisition", "mcf_fine_estimator",
+         "mcf_track_capture", "mcf_track_loop")
+CELL_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
+
+
+def cell_models(flow_home):
+    """The platform's own Verilog models, one file per cell group, used where they lie."""
+    folder = flow_home / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = []
+    for group in CELL_GROUPS:
+        found = sorted(folder.glob(f"asap7sc7p5t_{group}_RVT_*.v"))
+        if len(found) != 1:
+            sys.exit(f"gatesim: expected one {group} cell model in {folder}, found {len(found)}")
+        models.append(found[0])
+    return models
+
+
+def netlists(synth_dir):
+    """One netlist per unit plus the top's own level, none older than the RTL."""
+    files = [synth_dir / f"netlist_{unit}.v" for unit in UNITS]
+    missing = [str(path) for path in files if not path.exists()]
+    if missing:
+        sys.exit(f"gatesim: netlists missing, run make synth: {' '.join(missing)}")
+    oldest = min(path.stat().st_mtime for path in files)
+    newer = [str(path) for path in sorted((ROOT / "rtl").rglob("*.v")) if path.stat().st_mtime > oldest]
+    if newer:
+        sys.exit(f"gatesim: RTL changed after the netlists were written, run make synth: {' '.join(newer)}")
+    return files
+
+
+def main():
+    synth_dir = Path(sys.argv[1] if len(sys.argv) > 1 else ROOT / "build" / "synth").resolve()
+    flow_home = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+    sources = netlists(synth_dir) + sorted((ROOT / "rtl" / "macros").glob("*.v")) + cell_models(flow_home)
+    build_dir = synth_dir / "gatesim"
+    runner = get_runner("icarus")
+
+    # The cell models' specify blocks are left out, so the run has zero delay
+    start = time.monotonic()
+    runner.build(
+        sources=sources,
+        hdl_toplevel="mcf_top",
+        build_dir=build_dir,
+        build_args=["-gno-specify", "-Wno-timescale"],
+        timescale=("1ns", "1ps"),
+    )
+    built = time.monotonic()
+
+    # The runner hands its own sys.path to the simulator as PYTHONPATH
+    sys.path[:0] = [str(HERE), str(ROOT / "dv" / "tests" / "top"), str(ROOT / "dv")]
+    results_xml = build_dir / "results.xml"
+    runner.test(
+        test_module="gate_top",
+        hdl_toplevel="mcf_top",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        results_xml=str(results_xml),
+    )
+    finished = time.monotonic()
+    total, failed = get_results(results_xml)
+    print(f"gatesim: {total} tests, {failed} failed, build {built - start:.0f} s, run {finished - built:.0f} s")
+    if total != 2 or failed:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
