@@ -45,13 +45,15 @@ proc print_worst {label worst} {
 foreach unit $units {
   print_worst $unit [worst_path $unit [get_pins -quiet -filter "direction == input" $unit/*/*]]
 }
-set memory_worst [worst_path top [get_pins -quiet -filter "direction == input" u_input_memory/*]]
-set output_worst [worst_path top [all_outputs]]
-if {$memory_worst eq "" || ($output_worst ne "" && [lindex $output_worst 0] < [lindex $memory_worst 0])} {
-  print_worst top $output_worst
-} else {
-  print_worst top $memory_worst
+
+# The top's own level, with the input memory and its macros, and the outputs
+set glue_pins {}
+foreach pin [get_pins -quiet -filter "direction == input" */*] {
+  if {[lsearch -exact $units [lindex [split [get_full_name $pin] /] 0]] < 0} {
+    lappend glue_pins $pin
+  }
 }
+print_worst top [worst_path top [concat $glue_pins [all_outputs]]]
 
 # Ten worst endpoints, then the worst path in full
 puts "worst paths"
