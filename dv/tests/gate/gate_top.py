@@ -96,6 +96,16 @@ async def watch_control(dut, faults):
             faults.append(f"{cycle_now()}: {found}")
 
 
+async def report_progress(dut, started, step=500):
+    """Log the simulated cycles and the cycle rate every step cycles."""
+    first_cycle = cycle_now()
+    while True:
+        await ClockCycles(dut.clk, step)
+        cycles = cycle_now() - first_cycle
+        seconds = time.monotonic() - started
+        dut._log.info(f"{cycles} cycles in {seconds:.0f} s, {cycles / seconds:.1f} cycles per second")
+
+
 @cocotb.test(**watchdog(2000))
 async def reset_from_unknown(dut):
     for name in INPUTS:
@@ -137,6 +147,7 @@ async def three_channels_against_model(dut):
     await env.start()
     faults = []
     cocotb.start_soon(watch_control(dut, faults))
+    cocotb.start_soon(report_progress(dut, started))
 
     for channel, (order, prefix) in enumerate(((0, 0), (2, 16), (4, 32))):
         await env.configure(channel, ChannelSetup(size=0, order=order, prefix=prefix, rate=16384, depth=128))
