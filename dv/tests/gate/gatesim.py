@@ -61,6 +61,7 @@ def main():
     # The runner hands its own sys.path to the simulator as PYTHONPATH
     sys.path[:0] = [str(HERE), str(ROOT / "dv" / "tests" / "top"), str(ROOT / "dv")]
     results_xml = build_dir / "results.xml"
+    results_xml.unlink(missing_ok=True)
     runner.test(
         test_module="gate_top",
         hdl_toplevel="mcf_top",
