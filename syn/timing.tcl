@@ -45,13 +45,15 @@ proc print_worst {label worst} {
 foreach unit $units {
   print_worst $unit [worst_path $unit [get_pins -quiet -filter "direction == input" $unit/*/*]]
 }
-set memory_worst [worst_path top [get_pins -quiet -filter "direction == input" u_input_memory/*]]
-set output_worst [worst_path top [all_outputs]]
-if {$memory_worst eq "" || ($output_worst ne "" && [lindex $output_worst 0] < [lindex $memory_worst 0])} {
-  print_worst top $output_worst
-} else {
-  print_worst top $memory_worst
+
+# The top's own level, with the input memory and its macros, and the outputs
+set glue_pins {}
+foreach pin [get_pins -quiet -filter "direction == input" */*] {
+  if {[lsearch -exact $units [lindex [split [get_full_name $pin] /] 0]] < 0} {
+    lappend glue_pins $pin
+  }
 }
+print_worst top [worst_path top [concat $glue_pins [all_outputs]]]
 
 # Ten worst endpoints, then the worst path in full
 puts "worst paths"
@@ -60,3 +62,27 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -field
     > $synth_dir/worst_paths.txt
 report_tns
 report_wns
+
+# Worst path apart from the input memory's broadcast nets. The feeder's low
+# read address bits and the wrapper's pending write address and data each
+# drive all of the memory's macros, unbuffered until placement, so we time the
+# rest once more with every path through their drivers left out.
+set broadcast {}
+set first_macro {u_input_memory.g_macros.g_row[0].g_column[0].g_128x64.u_macro}
+foreach pin [get_pins -quiet "$first_macro/raddr_in* $first_macro/waddr_in* $first_macro/wdata_in*"] {
+  foreach driver [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+    lappend broadcast $driver
+  }
+}
+foreach driver [get_pins -quiet -of_objects [get_nets -quiet u_scheduler/memory_read_address*] \
+                    -filter "direction == output"] {
+  lappend broadcast $driver
+}
+if {[llength $broadcast] == 0} {
+  error "the input memory's broadcast nets were not found"
+}
+set_false_path -through $broadcast
+set path [lindex [find_timing_paths -path_delay max] 0]
+puts [format "apart from the input memory broadcast (%d drivers) slack %8.1f  %s -> %s" \
+    [llength $broadcast] [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
