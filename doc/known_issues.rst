@@ -16,32 +16,39 @@ Release checks not complete
      - Reason and current state
    * - ``make pnr``
      - Only the first FFT stage with its rotator has signed off
-       (``make pnr PNR_UNIT=first_stage``, ``syn/README.rst``, Layout). The
-       track_capture run did not finish routing, a retention run stopped on
-       hold in clock tree synthesis before the constraint file took its
-       reference pin, and a later retention run was still in global routing
-       with congestion when work stopped. The other runs of the list have not
-       run. The first stage took 40 minutes on three cores.
-   * - Units with no layout run in the list
-     - The window combiner beyond one of its tap combinations (55,000
-       cells, no size parameter), the fine estimator (50,000 cells, no size
-       parameter) and the derotator's own glue. They need a split into
-       pieces below unit level.
-   * - Gate-level run of the synthesized netlist from X (``make gatesim``)
-     - Not built yet.
-   * - Release 1.0 and its identification and version register
-     - Not done, because the layout and gate-level checks are not complete.
-   * - ``make synth`` figures
-     - The last full run came before the gather rework and before the RAM
-       wrapper tiled its arrays from the platform's register file macros.
-       The README's timing row and the synthesis table describe that run.
-       The new gather was mapped and timed as a unit run only (97,019 cells,
-       +390.0 ps), and the tiled u_retention maps to 14,462 cells against
-       2,810 before.
+       (``make pnr PNR_UNIT=first_stage``). The other runs of the list in
+       ``syn/README.rst`` (Layout) have not finished. Their state is given
+       there, run by run.
+   * - FFT parts in no layout run
+     - Lane stages 2 to 9 with their three other rotators (smaller copies of
+       the laid-out pair), the pipeline's job FIFO and the FFT's wiring.
+   * - Layout runs below the reduced size
+     - The acquisition run has one retention buffer (its own logic maps to
+       40,730 cells at two, even with its lanes and taps as blocks) and the
+       register run two channels (55,714 cells at four). At these sizes the
+       pilot tables are flops, so no layout run has them on macros.
+   * - Units laid out with blocks
+     - The acquisition, estimator, derotator and combiner runs read their
+       largest children as blocks from the children's own runs. They have
+       been run only to the floorplan (and the combiner to a timing check),
+       so routing to block pins and hold at block inputs are untried.
+   * - ``make gatesim``
+     - The full-size netlist leaves reset with every control output known,
+       but ``three_channels_against_model`` fails. X reaches the scheduler's
+       control outputs and ``m_axis_tvalid`` once the first jobs are posted.
+       Whether this is X pessimism of the gates or a real read of a word that
+       was never written is not known (``syn/README.rst``, Gate-level
+       simulation). The netlist of that run predates the stale counts, so
+       the next run needs a new ``make synth``.
+   * - Release 1.0
+     - Not declared, because ``make pnr`` and ``make gatesim`` do not pass
+       and ``make synth`` shows negative slack. The VERSION register already
+       reads 1.0.
+   * - ``make synth`` after the stale counts
+     - The figures in the README and ``syn/README.rst`` come from a run on
+       the RTL before ``mcf_track_stale`` joined the top's own level.
    * - Time of ``make ci`` on two cores
-     - Not measured. One run under ``taskset -c 0,1`` had passed lint, elab
-       and formal and was still in its tests and mutants after 41 minutes
-       when it was stopped. On eight cores ``make ci`` took 29 minutes.
+     - TWO_CORE_TEXT
 
 Targets and aims not met
 ------------------------
@@ -52,6 +59,16 @@ Targets and aims not met
 
    * - Item
      - Reason and current state
+   * - Timing before placement
+     - ``make synth`` gives -11,788.6 ps at the slow corner. Every failing
+       path runs through the input memory's broadcast nets (read address
+       bits 6:0 from the feeder, the pending write address and data), each
+       of which drives all 320 register file macros unbuffered before
+       placement. Every other path meets timing (+268.3 ps, FFT twiddle
+       multiply). The layout flow buffers such nets, but the wire across the
+       full-size memory is real. A replicated address register per group of
+       rows, with one more cycle of read latency in the feeder, would remove
+       the broadcast. The layout runs use the reduced memory of 64 macros.
    * - u_acquisition below 60,000 cells
      - About 97,000 cells after the gather's taps were shared. The coarse
        search holds 57,000 of them, mostly its two per-shift sum RAMs,
@@ -129,8 +146,8 @@ Weaknesses found by review, probes or reasoning
        at an apply the model accrues tokens for the whole gap since the
        channel's last beat at the new rate.
    * - Timing is known before placement only for most units
-     - ``make synth`` gave worst slack +79.5 ps at the slow corner before
-       the gather rework, without wire delay and with assumed RAM timing.
+     - ``make synth`` times the netlists without wires, and only the units of
+       the layout runs have been timed after placement.
    * - Port windows of the estimate order
      - The specification's windows assume the loop is idle when an estimate
        arrives. At the top level estimates arrive at least about 60 cycles

@@ -134,9 +134,9 @@ checked again by the same tests on every run.
 | Mutants, 42 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 35 killed, 6 proved equivalent (eqy), 1 waived | `make mutants` |
 | Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,429 of 1,431), 99.2 % of branches (1,222 of 1,232) | `make coverage` |
 | Cover points of the test plan in the bound checkers | every one hit | 126 of 126 | `make coverage` |
-| Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership and queue proved unbounded, whole scheduler bounded to depth 30, which does not reach a wait behind an analysis pass (see the known issues) | `make formal` |
+| Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
 | Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
-| Timing at 491.52 MHz, slow corner, before placement | no negative slack | +79.5 ps worst (acquisition gather taps), 799,507 cells, 107,300 um2 without RAM macros, from a run before the gather's taps were shared and before the RAM wrapper used the register file macros | `make synth` |
+| Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | -11,788.6 ps worst, on paths through the unbuffered read address and write nets that the input memory broadcasts to its 320 register file macros (fanout up to 322), and +268.3 ps on every other path (FFT twiddle multiply); 813,435 cells, 107,463 um2 without the 553 RAM macros | `make synth` |
 
 `make ci` took 29.5 minutes from a fresh clone on an 8-core machine (`.ci/run`, with one
 extra formal run and two mutant runs of our own beside it at the start). It has not been
