@@ -47,8 +47,6 @@ Release checks not complete
    * - ``make synth`` after the stale counts
      - The figures in the README and ``syn/README.rst`` come from a run on
        the RTL before ``mcf_track_stale`` joined the top's own level.
-   * - Time of ``make ci`` on two cores
-     - TWO_CORE_TEXT
 
 Targets and aims not met
 ------------------------

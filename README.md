@@ -53,11 +53,11 @@ loop on the pilots among its data symbols. One clock, 491.52 MHz.
   table otherwise), combined over pilots with squared-magnitude weights.
 - Tracking on up to 16 pilots per tracking symbol, picked from the output record as it
   leaves, with a per-channel PI loop, lock and loss of lock back to acquisition. Estimates
-  refer to their own record's frequency, and stale ones are dropped by epoch and
-  configuration generation.
+  refer to their own record's frequency, and an estimate whose record started before the
+  channel's last commit or epoch change is dropped, however long the record waited.
 - AXI4-Lite registers: shadowed per-channel configuration with an admission check,
   pilot tables, NCO frequency, credit load and signed credit add, acquisition and tracking
-  results, counters and an interrupt. The C header is `sw/mcf_regs.h`.
+  results, counters, an interrupt and a VERSION register. The C header is `sw/mcf_regs.h`.
 
 Open items are listed in `doc/known_issues.rst`.
 
@@ -103,9 +103,12 @@ It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Python 
 cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and NumPy. `.ci/run`
 installs the packages and runs `make ci`. Where ccache is installed (`.ci/run` installs
 it), every Verilator build compiles through it, with the cache in `build/ccache`, so the
-Verilator runtime is compiled once and a mutant rebuilds only the files its fault changes. `make synth` runs the synthesis and timing, and
+Verilator runtime is compiled once and a mutant rebuilds only the files its fault changes.
+
+`make synth` runs the synthesis and timing of the full-size block, `make gatesim` simulates
+its netlists in Icarus from X (`syn/README.rst`, Gate-level simulation), and
 `make pnr PNR_UNIT=<run>` lays out one unit or piece with the OpenROAD flow on ASAP7
-(`syn/README.rst` lists the runs and their parameters). Neither is part of `make ci`.
+(`syn/README.rst` lists the runs and their parameters). None of them is part of `make ci`.
 
 ## Measured results
 
@@ -136,10 +139,9 @@ checked again by the same tests on every run.
 | Cover points of the test plan in the bound checkers | every one hit | 126 of 126 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
 | Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
-| Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | -11,788.6 ps worst, on paths through the unbuffered read address and write nets that the input memory broadcasts to its 320 register file macros (fanout up to 322), and +268.3 ps on every other path (FFT twiddle multiply); 813,435 cells, 107,463 um2 without the 553 RAM macros | `make synth` |
+| Layout of one tap combination of the window combiner (a block of the combiner and acquisition runs), ASAP7, 491.52 MHz | as above | 10,662 cells, WC setup +272.0 ps and hold +102.9 ps, BC setup +1,009.8 ps and hold +50.7 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=window_taps` |
+| Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
+| Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | -11,788.6 ps worst, on paths through the unbuffered read address and write nets that the input memory broadcasts to its 320 register file macros (fanout up to 322), and +268.3 ps on every other path (FFT twiddle multiply); 813,435 cells, 107,463 um2 without the 553 RAM macros (RTL before the stale counts) | `make synth` |
+| Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, the three-channel test fails (X reaches the scheduler once jobs start, cause not found) | `make gatesim` |
 
-`make ci` took 29.5 minutes from a fresh clone on an 8-core machine (`.ci/run`, with one
-extra formal run and two mutant runs of our own beside it at the start). It has not been
-timed on two cores. The layout (`make pnr`) has signed off only the first FFT stage so far, and the
-gate-level run is not built. See
-`doc/known_issues.rst`.
+CI_TIME_TEXT
