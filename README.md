@@ -135,8 +135,8 @@ checked again by the same tests on every run.
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
 | Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
 | Mutants, 42 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 35 killed, 6 proved equivalent (eqy), 1 waived | `make mutants` |
-| Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,429 of 1,431), 99.2 % of branches (1,222 of 1,232) | `make coverage` |
-| Cover points of the test plan in the bound checkers | every one hit | 126 of 126 | `make coverage` |
+| Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,437 of 1,439), 99.3 % of branches (1,233 of 1,242) | `make coverage` |
+| Cover points of the test plan in the bound checkers | every one hit | 129 of 129 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
 | Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
 | Layout of one tap combination of the window combiner (a block of the combiner and acquisition runs), ASAP7, 491.52 MHz | as above | 10,662 cells, WC setup +272.0 ps and hold +102.9 ps, BC setup +1,009.8 ps and hold +50.7 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=window_taps` |
@@ -144,4 +144,10 @@ checked again by the same tests on every run.
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | -11,788.6 ps worst, on paths through the unbuffered read address and write nets that the input memory broadcasts to its 320 register file macros (fanout up to 322), and +268.3 ps on every other path (FFT twiddle multiply); 813,435 cells, 107,463 um2 without the 553 RAM macros (RTL before the stale counts) | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, the three-channel test fails (X reaches the scheduler once jobs start, cause not found) | `make gatesim` |
 
-CI_TIME_TEXT
+`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed in 90.6 minutes
+on two cores (`taskset -c 0,1`, measured on the code before the waiting-records and abort
+tail tests and the new formal tasks were added, which add a few minutes). The instrumented
+test run is its longest branch there, with the six acquisition parts of that code taking 77
+minutes of it. On eight cores it took 29.5 minutes before those additions. On the final code it passed in 76.6 minutes on six cores (`taskset -c 2-7`) that it shared with layout runs, with 289 test items. The layout
+(`make pnr`) has signed off the first FFT stage and one tap combination of the window
+combiner so far, and the gate-level run fails its top-level test. See `doc/known_issues.rst`.
