@@ -133,7 +133,7 @@ pnr:
 
 # Gate-level run of the netlists of make synth in Icarus, from X (outside ci)
 gatesim: $(addprefix $(SYNTH_DIR)/netlist_,$(addsuffix .v,$(SYNTH_UNITS)))
-	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/tests/gate/gatesim.py $(SYNTH_DIR)
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/tests/gate/gatesim.py $(SYNTH_DIR) $^
 
 $(SYNTH_DIR)/coarse.il: | $(SYNTH_LIBS)
 	$(SYNTH_ENV) SYNTH_STAGE=elaborate $(YOSYS) -q -l $(SYNTH_DIR)/elaborate.log -c syn/synth.tcl

@@ -1,4 +1,4 @@
-"""Runs gate_top on the netlists of make synth in Icarus with the ASAP7 cell models."""
+"""Runs gate_top on the netlists of make synth (the unit list is the Makefile's) in Icarus with the ASAP7 cell models."""
 
 import os
 import sys
@@ -9,9 +9,6 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-UNITS = ("mcf_top", "mcf_ingress", "mcf_scheduler", "mcf_derotator", "mcf_fft", "mcf_retention",
-         "mcf_window_combiner", "mcf_registers", "mcf_acquisition", "mcf_fine_estimator",
-         "mcf_track_capture", "mcf_track_loop")
 CELL_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 
 
@@ -27,9 +24,11 @@ def cell_models(flow_home):
     return models
 
 
-def netlists(synth_dir):
-    """One netlist per unit plus the top's own level, none older than the RTL."""
-    files = [synth_dir / f"netlist_{unit}.v" for unit in UNITS]
+def netlists(names):
+    """The netlists of make synth's units, the top's own level among them, none older than the RTL."""
+    files = [Path(name).resolve() for name in names]
+    if not files:
+        sys.exit("gatesim: no netlists given")
     missing = [str(path) for path in files if not path.exists()]
     if missing:
         sys.exit(f"gatesim: netlists missing, run make synth: {' '.join(missing)}")
@@ -41,9 +40,11 @@ def netlists(synth_dir):
 
 
 def main():
-    synth_dir = Path(sys.argv[1] if len(sys.argv) > 1 else ROOT / "build" / "synth").resolve()
+    if len(sys.argv) < 3:
+        sys.exit("usage: gatesim.py SYNTH_DIR NETLIST...")
+    synth_dir = Path(sys.argv[1]).resolve()
     flow_home = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
-    sources = netlists(synth_dir) + sorted((ROOT / "rtl" / "macros").glob("*.v")) + cell_models(flow_home)
+    sources = netlists(sys.argv[2:]) + sorted((ROOT / "rtl" / "macros").glob("*.v")) + cell_models(flow_home)
     build_dir = synth_dir / "gatesim"
     runner = get_runner("icarus")
 
