@@ -393,6 +393,11 @@ The first failing check gives the reason.
        count <= 16, LOCK_COUNT >= 1, LOSS_COUNT >= 1, the first P acquisition
        positions below N, the used tracking positions below N and strictly
        increasing.
+   * - GAINS
+     - 6
+     - MODE = 1 and the loop gains lie outside the stable region, that is
+       KI = 0 or 2 KP + KI >= 131,072 (2 KP + KI >= 2 in unsigned 0.16).
+       A commit with MODE = 0 does not check the gains.
    * - PENDING
      - 4
      - A previous accepted commit of the channel is still pending.
@@ -834,8 +839,8 @@ large when ``|eps| > LARGE x 2^(8 - c)``.
   count.
 
 The loop converges for KI > 0 and 2 KP + KI < 2 (both unsigned 0.16), and
-oscillates or diverges outside that region. The block does not check the
-gains. For example KP = 1/8 and KI = 1/2 settle within a few estimates and
+oscillates or diverges outside that region. The commit check rejects an
+automatic-mode commit with gains outside it (reason GAINS). For example KP = 1/8 and KI = 1/2 settle within a few estimates and
 follow a ramp of r spacings per estimate with a steady error of r / KI.
 
 Estimates and channel events

@@ -133,6 +133,7 @@
 `define MCF_REASON_MEMORY 3'd3
 `define MCF_REASON_PENDING 3'd4
 `define MCF_REASON_DRAINING 3'd5
+`define MCF_REASON_GAINS 3'd6
 
 // Per-channel event counters
 `define MCF_COUNTERS 18

@@ -156,6 +156,7 @@
 #define MCF_REASON_MEMORY          3
 #define MCF_REASON_PENDING         4
 #define MCF_REASON_DRAINING        5
+#define MCF_REASON_GAINS           6
 
 /* Channel states */
 #define MCF_STATE_HOST             0
