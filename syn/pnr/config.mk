@@ -41,6 +41,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # mem.json holds a writable memory over 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 17920
 
+# Clock tree. The flow builds one tree for the RAM macros and one for the
+# registers. With its default macro clusters (up to 4 macros across 67 um)
+# the reorder's macro tree had leaf wires of about 360 um and reached the
+# macros about 300 ps after the registers, which left over 800 hold
+# violations at the macro data pins and more hold buffers than detailed
+# placement could fit. One macro per cluster keeps the leaf wires short.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+	-macro_clustering_size 1 -macro_clustering_max_diameter 20
+
 # Floorplan defaults, changed per run below
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
@@ -102,8 +111,9 @@ else ifeq ($(PNR_UNIT),lane_pair)
   export DESIGN_NAME = mcf_fft_lane_pair
   export CORE_UTILIZATION = 40
 else ifeq ($(PNR_UNIT),reorder)
+  # Room for the hold buffers in front of the 71 macros
   export DESIGN_NAME = mcf_reorder
-  export CORE_UTILIZATION = 40
+  export CORE_UTILIZATION = 30
 else ifeq ($(PNR_UNIT),input_memory)
   # The top level's own logic is the input memory and a few gates of wiring
   export DESIGN_NAME = mcf_ram_1r1w
