@@ -1,12 +1,12 @@
 `include "mcf_defs.vh"
 
 // Shadow and active pilot tables, 48 positions per channel (32 acquisition, then
-// 16 tracking), each in one RAM of whole 12-bit entries. The shadow read port is
-// shared by the commit check, the copy into the active table at apply, the
-// read-modify-write of a partial host write and host reads, in that order. The
-// active read port serves the tracking capture first and the acquisition when
-// the capture is idle. After reset both tables are cleared, one entry per
-// cycle, before any access is taken.
+// 16 tracking), packed four 12-bit entries to a 48-bit word, 12 words per
+// channel. The shadow read port is shared by the commit check, the copy into
+// the active table at apply, the read-modify-write of a host write and host
+// reads, in that order. The active read port serves the tracking capture first
+// and the acquisition when the capture is idle. After reset both tables are
+// cleared, one word per cycle, before any access is taken.
 module mcf_pilot_tables #(
     parameter NUM_CHANNELS = 16
 ) (
@@ -53,25 +53,35 @@ module mcf_pilot_tables #(
   localparam CW = `MCF_CHANNEL_W;
   localparam IW = `MCF_TABLE_INDEX_W;
   localparam PW = `MCF_POSITION_W;
-  localparam ENTRIES = 48;
-  localparam DEPTH = NUM_CHANNELS * ENTRIES;
+  localparam LANES = 4;
+  localparam LANE_W = 2;
+  localparam WORD_INDEX_W = IW - LANE_W;
+  localparam WORDS = 12;
+  localparam WORD_W = LANES * PW;
+  localparam SUM_W = CW + WORD_INDEX_W;
+  localparam DEPTH = NUM_CHANNELS * WORDS;
   localparam ADDRESS_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
   localparam COUNT_W = $clog2(NUM_CHANNELS + 1);
   localparam INDEX_W = (NUM_CHANNELS <= 2) ? 1 : $clog2(NUM_CHANNELS);
-  localparam integer LAST_ENTRY = DEPTH - 1;
-  localparam [ADDRESS_W-1:0] LAST_ADDRESS = LAST_ENTRY[ADDRESS_W-1:0];
-  localparam [IW-1:0] LAST_INDEX = ENTRIES - 1;
+  localparam integer LAST_WORD_ADDRESS = DEPTH - 1;
+  localparam [ADDRESS_W-1:0] LAST_ADDRESS = LAST_WORD_ADDRESS[ADDRESS_W-1:0];
+  localparam [WORD_INDEX_W-1:0] LAST_WORD = WORDS - 1;
   localparam [IW-1:0] TRACK_BASE = 6'd32;
 
-  // Entry address = channel * 48 + index
-  function [ADDRESS_W-1:0] entry_address;
-    input [CW-1:0] entry_channel;
-    input [IW-1:0] index;
+  // Word address = channel * 12 + index / 4. A table of fewer than 16 channels
+  // leaves the top bits of the sum unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [ADDRESS_W-1:0] word_address;
+    input [CW-1:0] word_channel;
+    input [WORD_INDEX_W-1:0] word;
+    reg [SUM_W-1:0] sum;
     begin
-      entry_address = ({{(ADDRESS_W - CW) {1'b0}}, entry_channel} << 5)
-          + ({{(ADDRESS_W - CW) {1'b0}}, entry_channel} << 4) + {{(ADDRESS_W - IW) {1'b0}}, index};
+      sum = ({{WORD_INDEX_W{1'b0}}, word_channel} << 3) + ({{WORD_INDEX_W{1'b0}}, word_channel} << 2)
+          + {{CW{1'b0}}, word};
+      word_address = sum[ADDRESS_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Clearing after reset
   reg                 clear_reg;
@@ -95,7 +105,7 @@ module mcf_pilot_tables #(
   reg  [NUM_CHANNELS-1:0] queued_reg;
   reg                     copy_active_reg;
   reg  [          CW-1:0] copy_channel_reg;
-  reg  [          IW-1:0] copy_index_reg;
+  reg  [WORD_INDEX_W-1:0] copy_word_reg;
   reg                     copy_write_reg;
   reg  [   ADDRESS_W-1:0] copy_write_address_reg;
 
@@ -140,27 +150,27 @@ module mcf_pilot_tables #(
     end
   end
 
-  // Copy sequencer, one entry per cycle in which the check leaves the port free.
+  // Copy sequencer, one word per cycle in which the check leaves the port free.
   // The check goes first, because a check has a 64-cycle bound and a copy has
   // only to finish before the new table is read.
   wire                 copy_read = copy_active_reg && !scan_valid;
-  wire [ADDRESS_W-1:0] copy_address = entry_address(copy_channel_reg, copy_index_reg);
+  wire [ADDRESS_W-1:0] copy_address = word_address(copy_channel_reg, copy_word_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       copy_active_reg  <= 1'b0;
       copy_channel_reg <= {CW{1'b0}};
-      copy_index_reg   <= {IW{1'b0}};
+      copy_word_reg    <= {WORD_INDEX_W{1'b0}};
       copy_write_reg   <= 1'b0;
     end else begin
       copy_write_reg <= copy_read;
       if (queue_pop) begin
         copy_active_reg  <= 1'b1;
         copy_channel_reg <= queue_channel;
-        copy_index_reg   <= {IW{1'b0}};
+        copy_word_reg    <= {WORD_INDEX_W{1'b0}};
       end else if (copy_read) begin
-        copy_index_reg <= copy_index_reg + 1'b1;
-        if (copy_index_reg == LAST_INDEX) begin
+        copy_word_reg <= copy_word_reg + 1'b1;
+        if (copy_word_reg == LAST_WORD) begin
           copy_active_reg <= 1'b0;
         end
       end
@@ -179,22 +189,25 @@ module mcf_pilot_tables #(
   wire write_allowed = tables_ready && !scan_busy && !apply_valid && !copy_active_reg
       && !queue_valid;
 
-  // A write of one byte lane first reads the entry, because the RAM has no
-  // write mask. The entry cannot change meanwhile, since only the host writes
-  // the shadow table and it has one write outstanding.
-  wire partial_write = host_write_strobe[0] ^ host_write_strobe[1];
+  // Every host write that touches the entry first reads its word, because the
+  // other three entries of the word must be written back unchanged. The word
+  // cannot change meanwhile, since only the host writes the shadow table and it
+  // has one write outstanding.
+  wire entry_write = |host_write_strobe;
   reg merge_read_reg;
   reg merge_ready_reg;
-  reg [PW-1:0] merge_data_reg;
+  reg [WORD_W-1:0] merge_data_reg;
 
-  wire merge_read = host_write_valid && partial_write && !merge_read_reg && !merge_ready_reg
+  wire merge_read = host_write_valid && entry_write && !merge_read_reg && !merge_ready_reg
       && write_allowed;
 
-  assign host_write_ready = write_allowed && (!partial_write || merge_ready_reg);
+  assign host_write_ready = write_allowed && (!entry_write || merge_ready_reg);
   assign host_read_ready  = tables_ready && !scan_valid && !copy_read && !merge_read;
 
   wire host_write_fire = host_write_valid && host_write_ready;
   wire host_read_fire = host_read_valid && host_read_ready;
+
+  wire [WORD_W-1:0] shadow_word;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -212,54 +225,100 @@ module mcf_pilot_tables #(
 
   always @(posedge clk) begin
     if (merge_read_reg) begin
-      merge_data_reg <= shadow_read_data;
+      merge_data_reg <= shadow_word;
+    end
+  end
+
+  // Merge of the written lanes into the entry, and of the entry into its word
+  wire [LANE_W-1:0] write_lane = host_write_index[LANE_W-1:0];
+  wire [PW-1:0] old_entry = merge_data_reg[write_lane*PW+:PW];
+  wire [PW-1:0] merged_entry = {
+    host_write_strobe[1] ? host_write_data[PW-1:8] : old_entry[PW-1:8],
+    host_write_strobe[0] ? host_write_data[7:0] : old_entry[7:0]
+  };
+
+  reg [WORD_W-1:0] merged_word;
+  integer lane;
+  always @(*) begin
+    merged_word = merge_data_reg;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (write_lane == lane[LANE_W-1:0]) begin
+        merged_word[lane*PW+:PW] = merged_entry;
+      end
     end
   end
 
   // Shadow table
-  wire [PW-1:0] merged_data = {
-    host_write_strobe[1] ? host_write_data[PW-1:8] : merge_data_reg[PW-1:8],
-    host_write_strobe[0] ? host_write_data[7:0] : merge_data_reg[7:0]
-  };
-  wire shadow_write = clear_reg || (host_write_fire && (|host_write_strobe));
-  wire [ADDRESS_W-1:0] host_write_address = entry_address(host_write_channel, host_write_index);
+  wire shadow_write = clear_reg || (host_write_fire && entry_write);
+  wire [ADDRESS_W-1:0] host_write_address = word_address(
+      host_write_channel, host_write_index[IW-1:LANE_W]
+  );
   wire [ADDRESS_W-1:0] shadow_write_address = clear_reg ? clear_address_reg : host_write_address;
-  wire [PW-1:0] shadow_write_data = clear_reg ? {PW{1'b0}} : merged_data;
+  wire [WORD_W-1:0] shadow_write_data = clear_reg ? {WORD_W{1'b0}} : merged_word;
+  wire shadow_read = scan_valid || copy_read || merge_read || host_read_fire;
 
   reg [ADDRESS_W-1:0] shadow_read_address;
+  reg [LANE_W-1:0] shadow_read_lane;
   always @(*) begin
     if (scan_valid) begin
-      shadow_read_address = entry_address(scan_channel, scan_index);
+      shadow_read_address = word_address(scan_channel, scan_index[IW-1:LANE_W]);
+      shadow_read_lane    = scan_index[LANE_W-1:0];
     end else if (copy_read) begin
       shadow_read_address = copy_address;
+      shadow_read_lane    = {LANE_W{1'b0}};
     end else if (merge_read) begin
       shadow_read_address = host_write_address;
+      shadow_read_lane    = write_lane;
     end else begin
-      shadow_read_address = entry_address(host_read_channel, host_read_index);
+      shadow_read_address = word_address(host_read_channel, host_read_index[IW-1:LANE_W]);
+      shadow_read_lane    = host_read_index[LANE_W-1:0];
     end
   end
 
   mcf_ram_1r1w #(
-      .WIDTH(PW),
+      .WIDTH(WORD_W),
       .DEPTH(DEPTH)
   ) u_shadow (
       .clk          (clk),
       .write_enable (shadow_write),
       .write_address(shadow_write_address),
       .write_data   (shadow_write_data),
-      .read_enable  (scan_valid || copy_read || merge_read || host_read_fire),
+      .read_enable  (shadow_read),
       .read_address (shadow_read_address),
-      .read_data    (shadow_read_data)
+      .read_data    (shadow_word)
   );
+
+  // The lane follows the read, so the entry holds with the word after a cycle
+  // without a read, as the readers expect of the RAM
+  reg [LANE_W-1:0] shadow_lane_reg;
+  always @(posedge clk) begin
+    if (shadow_read) begin
+      shadow_lane_reg <= shadow_read_lane;
+    end
+  end
+
+  assign shadow_read_data = shadow_word[shadow_lane_reg*PW+:PW];
 
   // Active table
   wire [IW-1:0] tracking_index = TRACK_BASE | {{(IW - `MCF_TRK_INDEX_W) {1'b0}}, tracking_read_index};
-  wire [ADDRESS_W-1:0] active_read_address = tracking_read_valid ? entry_address(
-      tracking_read_channel, tracking_index
-  ) : entry_address(
-      table_read_channel, table_read_index
+  wire [ADDRESS_W-1:0] active_read_address = tracking_read_valid ? word_address(
+      tracking_read_channel, tracking_index[IW-1:LANE_W]
+  ) : word_address(
+      table_read_channel, table_read_index[IW-1:LANE_W]
   );
-  wire [PW-1:0] active_read_data;
+  wire [LANE_W-1:0] active_read_lane = tracking_read_valid ? tracking_index[LANE_W-1:0]
+      : table_read_index[LANE_W-1:0];
+  wire active_read = table_read_valid || tracking_read_valid;
+  wire [WORD_W-1:0] active_word;
+
+  reg [LANE_W-1:0] active_lane_reg;
+  always @(posedge clk) begin
+    if (active_read) begin
+      active_lane_reg <= active_read_lane;
+    end
+  end
+
+  wire [PW-1:0] active_read_data = active_word[active_lane_reg*PW+:PW];
 
   assign table_read_ready   = !tracking_read_valid;
   assign table_read_data    = active_read_data;
@@ -267,19 +326,19 @@ module mcf_pilot_tables #(
 
   wire active_write = clear_reg || copy_write_reg;
   wire [ADDRESS_W-1:0] active_write_address = clear_reg ? clear_address_reg : copy_write_address_reg;
-  wire [PW-1:0] active_write_data = clear_reg ? {PW{1'b0}} : shadow_read_data;
+  wire [WORD_W-1:0] active_write_data = clear_reg ? {WORD_W{1'b0}} : shadow_word;
 
   mcf_ram_1r1w #(
-      .WIDTH(PW),
+      .WIDTH(WORD_W),
       .DEPTH(DEPTH)
   ) u_active (
       .clk          (clk),
       .write_enable (active_write),
       .write_address(active_write_address),
       .write_data   (active_write_data),
-      .read_enable  (table_read_valid || tracking_read_valid),
+      .read_enable  (active_read),
       .read_address (active_read_address),
-      .read_data    (active_read_data)
+      .read_data    (active_word)
   );
 
 endmodule

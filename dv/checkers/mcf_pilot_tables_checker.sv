@@ -7,10 +7,14 @@ module mcf_pilot_tables_checker (
     input logic queue_ready,
     input logic copy_active_reg,
     input logic copy_read,
-    input logic [5:0] copy_index_reg,
+    input logic [3:0] copy_word_reg,
     input logic host_write_valid,
     input logic host_write_ready,
-    input logic partial_write,
+    input logic entry_write,
+    input logic [1:0] write_lane,
+    input logic [47:0] merge_data_reg,
+    input logic shadow_write,
+    input logic [47:0] shadow_write_data,
     input logic merge_read,
     input logic merge_read_reg,
     input logic merge_ready_reg,
@@ -35,11 +39,11 @@ module mcf_pilot_tables_checker (
 
   wire off = !rst_n || !reset_seen;
 
-  // A copy reads its 48 entries in order, one per free cycle of the port
-  assert property (@(posedge clk) disable iff (off) copy_active_reg |-> copy_index_reg <= 6'd47);
+  // A copy reads its 12 words in order, one per free cycle of the port
+  assert property (@(posedge clk) disable iff (off) copy_active_reg |-> copy_word_reg <= 4'd11);
   assert property (@(posedge clk) disable iff (off) copy_read |-> copy_active_reg && !scan_valid);
   assert property (@(posedge clk) disable iff (off)
-      copy_active_reg && !scan_valid |=> copy_index_reg == $past(copy_index_reg) + 6'd1 || !copy_active_reg);
+      copy_active_reg && !scan_valid |=> copy_word_reg == $past(copy_word_reg) + 4'd1 || !copy_active_reg);
 
   assert property (@(posedge clk) disable iff (off) queue_push |-> queue_ready);
 
@@ -48,9 +52,17 @@ module mcf_pilot_tables_checker (
       host_write_valid && host_write_ready |-> tables_ready && !scan_busy && !copy_active_reg
       && !apply_valid);
 
-  // A one-lane write is written only with the entry it merges into
+  // A host write is written only with the word it merges into, and leaves the
+  // word's other three entries as they were read
+  wire [47:0] kept_lanes = ~(48'hFFF << (12 * write_lane));
+
   assert property (@(posedge clk) disable iff (off)
-      host_write_valid && host_write_ready && partial_write |-> merge_ready_reg);
+      host_write_valid && host_write_ready && entry_write |-> merge_ready_reg && shadow_write);
+  assert property (@(posedge clk) disable iff (off)
+      host_write_valid && host_write_ready && entry_write
+      |-> ((shadow_write_data ^ merge_data_reg) & kept_lanes) == 48'd0);
+  assert property (@(posedge clk) disable iff (off)
+      host_write_valid && host_write_ready && !entry_write |-> !shadow_write);
   assert property (@(posedge clk) disable iff (off) merge_read |=> merge_read_reg && !merge_read);
   assert property (@(posedge clk) disable iff (off)
       merge_read |-> !scan_valid && !copy_read);
@@ -74,10 +86,14 @@ bind mcf_pilot_tables mcf_pilot_tables_checker u_tables_checker (
     .queue_ready        (queue_ready),
     .copy_active_reg    (copy_active_reg),
     .copy_read          (copy_read),
-    .copy_index_reg     (copy_index_reg),
+    .copy_word_reg      (copy_word_reg),
     .host_write_valid   (host_write_valid),
     .host_write_ready   (host_write_ready),
-    .partial_write      (partial_write),
+    .entry_write        (entry_write),
+    .write_lane         (write_lane),
+    .merge_data_reg     (merge_data_reg),
+    .shadow_write       (shadow_write),
+    .shadow_write_data  (shadow_write_data),
     .merge_read         (merge_read),
     .merge_read_reg     (merge_read_reg),
     .merge_ready_reg    (merge_ready_reg),

@@ -14,6 +14,7 @@ SHAPES = {
     "macro_62x93": {"WIDTH": 93, "DEPTH": 62},
     "macro_510x93": {"WIDTH": 93, "DEPTH": 510},
     "macro_768x12": {"WIDTH": 12, "DEPTH": 768},
+    "macro_192x48": {"WIDTH": 48, "DEPTH": 192},
     "macro_16x300": {"WIDTH": 300, "DEPTH": 16},
 }
 
