@@ -220,16 +220,33 @@ Commits are checked sequentially by ``mcf_commit_check``, which walks the
 shadow pilot table, sums the other channels' rates and computes the ring
 size without a divide. Event counters are 16-bit saturating flops.
 
-The pilot tables are two 768 x 12 RAMs, the shadow one for the host and the
-commit check, and the active one for the hardware. An apply copies the
-channel's 48 entries through the shadow's read port after the check, and a
-host write of a single byte lane reads the entry first, because the macros
-have no write mask. The active table has two readers, the tracking capture,
-which is never refused, and the acquisition, which waits a cycle when both
-meet. The commit reaches the ingress through a register, and the beats pass
-one more input register with it, so a commit still lands between the same
-two beats as before and the long path from the commit check into the token
-buckets is cut.
+The pilot tables are two RAMs, the shadow one for the host and the commit
+check, and the active one for the hardware. Each word packs four 12-bit
+entries, so a channel takes 12 words and a table of 16 channels 192 words of
+48 bits, which fit two register file macros. Entry i of channel c sits in
+lane i mod 4 of word 12c + i/4, rounded down. For example, tracking position
+5 of channel 3 is entry 37, in lane 1 of word 45. Every reader sees one
+entry per request with a latency of one cycle. The lane of a read is
+registered next to the RAM's read register and picks the entry out of the
+word. Like the RAM, it only changes with a read, so the entry holds through
+cycles without one.
+
+The wrapper ties the macros' write mask high, so a host write reads its word
+through the shadow's read port and writes it back two cycles later with the
+one entry changed (or only the written byte lane of it). Only the host
+writes the shadow table after the clear, and it has one write outstanding,
+so the word can't change in between. An apply copies the channel's 12 words
+through the shadow's read port after the check, one word in every cycle the
+check leaves free. After reset both tables are cleared one word per cycle,
+which takes 192 cycles, well within the 768 cycles that the specification
+allows.
+
+The active table has two readers, the tracking capture, which is never
+refused, and the acquisition, which waits a cycle when both meet. The commit
+reaches the ingress through a register, and the beats pass one more input
+register with it, so a commit still lands between the same two beats as
+before and the long path from the commit check into the token buckets is
+cut.
 
 Acquisition
 -----------
