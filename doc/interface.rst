@@ -1283,7 +1283,7 @@ gone, and all counters are 0. A record cut by a reset is not completed, so
 the equalizer must drop a record that did not reach ``tlast``. In the first
 cycle after ``rst_n`` rises every port accepts a transfer.
 
-The pilot tables are cleared after reset, one entry per cycle, which takes
-768 cycles. A pilot table access or a commit check that arrives meanwhile
-waits for the clear to finish, so the first commit after a reset may take up
-to 768 + 64 cycles. Every other register access is served at once.
+The pilot tables are cleared after reset, which takes at most 768 cycles. A
+pilot table access or a commit check that arrives meanwhile waits for the
+clear to finish, so the first commit after a reset may take up to 768 + 64
+cycles. Every other register access is served at once.
