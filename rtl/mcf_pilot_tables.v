@@ -229,7 +229,7 @@ module mcf_pilot_tables #(
     end
   end
 
-  // Merge of the written lanes into the entry, and of the entry into its word
+  // Written bytes into the entry, entry into its word
   wire [LANE_W-1:0] write_lane = host_write_index[LANE_W-1:0];
   wire [PW-1:0] old_entry = merge_data_reg[write_lane*PW+:PW];
   wire [PW-1:0] merged_entry = {
