@@ -46,9 +46,10 @@ export SYNTH_MEMORY_MAX_BITS = 17920
 # the reorder's macro tree had leaf wires of about 360 um and reached the
 # macros about 300 ps after the registers, which left over 800 hold
 # violations at the macro data pins and more hold buffers than detailed
-# placement could fit. One macro per cluster keeps the leaf wires short.
+# placement could fit. Clusters of two macros keep the leaf wires short (a
+# cluster size of one stops the tool).
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-	-macro_clustering_size 1 -macro_clustering_max_diameter 20
+	-macro_clustering_size 2 -macro_clustering_max_diameter 20
 
 # Floorplan defaults, changed per run below
 export CORE_UTILIZATION = 50
