@@ -26,6 +26,7 @@ REASON_RATE = 2
 REASON_MEMORY = 3
 REASON_PENDING = 4
 REASON_DRAINING = 5
+REASON_GAINS = 6
 
 # Counter ids
 DROP_DISABLED = 0
@@ -160,10 +161,23 @@ class ChannelConfig:
     track_pilots: list = field(default_factory=list)
     lock_count: int = 1
     loss_count: int = 1
+    gains: int = 0x8000_2000
 
     @property
     def points(self):
         return size_points(self.size)
+
+    @property
+    def kp(self):
+        return self.gains & 0xFFFF
+
+    @property
+    def ki(self):
+        return (self.gains >> 16) & 0xFFFF
+
+    def gains_ok(self):
+        """Loop gains inside the stable region, KI > 0 and 2 KP + KI < 2; checked in MODE = 1 only."""
+        return self.mode != 1 or (self.ki > 0 and 2 * self.kp + self.ki < 2 << 16)
 
     def granules(self):
         return ring_granules(self.points, self.prefix, self.rate, self.depth)
@@ -202,6 +216,7 @@ class ExpectedRecord:
     last_cycle: int
     start_count: int
     frequency: int
+    ring: int = 0
 
     @property
     def period(self):
@@ -237,6 +252,8 @@ class ChannelModel:
         self.enable_cycle = 0
         self.tokens = 0
         self.token_cycle = 0
+        self.ring = 0
+        self.draining_rings = {}
         self.credits = 0
         self.police = True
         self.frequency_pending = None
@@ -265,8 +282,16 @@ class ChannelModel:
     # Configuration
     def apply(self, config, cycle):
         was_enabled = self.active.enable
+        old_granules = self.active.granules()
         self.active = replace(config)
         self.generation += 1
+
+        # Old ring drains behind its last unread symbol
+        if was_enabled and (not config.enable or config.granules() != old_granules):
+            self.draining_rings[self.ring] = old_granules
+        if not was_enabled or config.granules() != old_granules:
+            self.ring += 1
+
         if config.enable and not was_enabled:
             self.enable_cycle = cycle
             self.tokens = config.depth << 16
@@ -274,6 +299,8 @@ class ChannelModel:
             self.symbol_number = 0
             self.restart = True
             self._clear_frame()
+        elif config.enable:
+            self.tokens = min(self.tokens, config.depth << 16)
         if not config.enable:
             # A symbol still arriving at a disable is dropped without a count
             if self.in_symbol and not self.discarding:
@@ -296,12 +323,29 @@ class ChannelModel:
     def host_frequency(self, value):
         self.frequency_pending = value & (PHASE_MODULUS - 1)
 
+    def draining(self):
+        """Granules of old rings that still hold a symbol whose record the model has not seen leave.
+
+        A symbol is read before its record leaves, so a ring can be counted a little longer than
+        the block counts it. Channels that are not matched exactly post no records, so their old
+        rings look drained at once.
+        """
+        unread = {record.ring for record in self.expected}
+        self.draining_rings = {ring: granules for ring, granules in self.draining_rings.items() if ring in unread}
+        return sum(self.draining_rings.values())
+
+    def new_ring(self, config):
+        return not self.active.enable or config.granules() != self.active.granules()
+
     # Token bucket
-    def _police(self, cycle):
+    def _accrue(self, cycle):
         cfg = self.active
         gained = self.tokens + cfg.rate * (cycle - self.token_cycle)
         self.tokens = min(cfg.depth << 16, gained)
         self.token_cycle = cycle
+
+    def _police(self, cycle):
+        self._accrue(cycle)
         if self.tokens >= 2 << 16:
             self.tokens -= 2 << 16
             return True
@@ -319,6 +363,8 @@ class ChannelModel:
         kind = (user >> 1) & 3
 
         if start and self.pending is not None and kind in (TYPE_ACQUISITION, TYPE_TRACKING):
+            # The mark's own cycle still gains at the old rate, then the count is kept
+            self._accrue(cycle)
             self.apply(self.pending, cycle)
             self.pending = None
             cfg = self.active
@@ -404,6 +450,7 @@ class ChannelModel:
             last_cycle=sent.last_cycle,
             start_count=sent.start_count,
             frequency=self.frequency,
+            ring=self.ring,
         )
         self.symbol_number = (self.symbol_number + 1) & 0xFFFF
         self.expected.append(record)
@@ -465,27 +512,57 @@ class Model:
             total += max(active, pending)
         return total
 
-    def used_granules(self):
-        return sum(m.active.granules() for m in self.channels if m.active.enable)
+    def used_granules(self, skip_draining=None):
+        """Granules held by active rings, by the new rings of pending commits and by old rings
+        that still drain. skip_draining leaves out one channel's old ring, which its own caller
+        has declared drained."""
+        used = 0
+        for c, model in enumerate(self.channels):
+            if model.active.enable:
+                used += model.active.granules()
+            if model.pending is not None and model.new_ring(model.pending):
+                used += model.pending.granules()
+            if c != skip_draining:
+                used += model.draining()
+        return used
 
-    def commit(self, channel, config, cycle, draining=False):
-        """Check a commit as the register block does and apply or hold it; returns the reason."""
+    def free_granules(self):
+        return self.total_granules - self.used_granules()
+
+    def check(self, channel, config, draining=False):
+        """Reason of a commit, in the order of the specification's checks, without taking it.
+
+        draining says whether the channel's own old ring still drains, which the testbench knows
+        from its stimulus better than the model does.
+        """
         model = self.channels[channel]
         if not config.enable:
-            model.pending = None
-            model.apply(config, cycle)
             return REASON_NONE
         if not config.range_ok():
             return REASON_RANGE
+        if not config.gains_ok():
+            return REASON_GAINS
         if model.pending is not None:
             return REASON_PENDING
         if self.committed_rate(channel) + config.rate > 65536:
             return REASON_RATE
-        new_ring = not model.active.enable or config.granules() != model.active.granules()
+        new_ring = model.new_ring(config)
         if new_ring and draining:
             return REASON_DRAINING
-        if new_ring and config.granules() > self.total_granules - self.used_granules():
+        if new_ring and config.granules() > self.total_granules - self.used_granules(skip_draining=channel):
             return REASON_MEMORY
+        return REASON_NONE
+
+    def commit(self, channel, config, cycle, draining=False):
+        """Check a commit as the register block does and apply or hold it; returns the reason."""
+        model = self.channels[channel]
+        reason = self.check(channel, config, draining)
+        if reason != REASON_NONE:
+            return reason
+        if not config.enable:
+            model.pending = None
+            model.apply(config, cycle)
+            return REASON_NONE
         if not model.active.enable:
             model.apply(config, cycle)
         else:
