@@ -247,8 +247,10 @@ async def changes_and_rejections_under_load(dut):
 @cocotb.test(**watchdog(60_000))
 async def memory_rejection_with_pending_resizes(dut):
     """Sixteen 2,048-point channels at 30.72 Msps use the whole admitted rate and 288 granules.
-    Pending resizes to 1,024 points take 14 granules each while both rings count, so the third
-    one finds 4 free and is rejected with MEMORY, leaving everything as it was."""
+    Pending resizes to 1,024 points on channels 0 and 1 take 14 granules each, so the resize of
+    channel 2 finds 4 free and is rejected with MEMORY, although the active rings alone leave 32.
+    Disabling channel 1 cancels its resize and returns both its rings, and channel 2 then fits.
+    Every reason and FREE_GRANULES come from the model."""
     env = TopEnv(dut, seed=93)
     await env.start()
     faults = []
@@ -256,24 +258,40 @@ async def memory_rejection_with_pending_resizes(dut):
     resized = ChannelSetup(size=2, order=1, rate=4096)
     for channel in range(16):
         await commit_expect(env, channel, large, mm.REASON_NONE, faults=faults, label=f"enable {channel}")
-    free = mm.TOTAL_GRANULES - 16 * large.config().granules()
-    for channel in range(3):
-        expected = mm.REASON_NONE if resized.config().granules() <= free else mm.REASON_MEMORY
-        status = await commit_expect(
-            env, channel, resized, expected, faults=faults, label=f"resize {channel}", base_model=False
-        )
-        if expected == mm.REASON_NONE:
-            free -= resized.config().granules()
-        elif status & 1:
+    if env.model.free_granules() != 32 or resized.config().granules() != 14:
+        faults.append("testbench: the ring sizes no longer make the case")
+
+    # Channels 0 and 1 hold new rings, channel 2 would fit beside the active rings alone
+    plan = [(0, mm.REASON_NONE), (1, mm.REASON_NONE), (2, mm.REASON_MEMORY)]
+    for channel, wanted in plan:
+        expected = env.model.check(channel, resized.config())
+        if expected != wanted:
+            faults.append(f"model gives reason {expected} for resize {channel}, the case is built for {wanted}")
+        status = await commit_expect(env, channel, resized, expected, faults=faults, label=f"resize {channel}")
+        if expected == mm.REASON_MEMORY and status & 1:
             faults.append("MEMORY rejection left PENDING set")
-        seen = await env.read(REG_FREE_GRANULES)
-        if seen != free:
-            faults.append(f"FREE_GRANULES {seen} after resize {channel}, expected {free}")
+        await check_free_granules(env, faults, f"resize {channel}")
     if await env.read(REG_TOTAL_RATE) != 65536:
         faults.append("TOTAL_RATE changed by pending resizes of the same rate")
     if (await env.read(channel_base(2) + CH_ACTIVE_CONFIG) >> 2) & 3 != 3:
         faults.append("the rejected resize changed ACTIVE_CONFIG")
+
+    # A disable cancels the pending resize, and with no symbol to drain both rings return
+    await commit_expect(env, 1, ChannelSetup(enable=False), mm.REASON_NONE, faults=faults, label="disable 1")
+    await ClockCycles(dut.clk, 16)
+    await check_free_granules(env, faults, "disable 1")
+    expected = env.model.check(2, resized.config())
+    if expected != mm.REASON_NONE:
+        faults.append(f"model gives reason {expected} for resize 2 after the disable, the case is built for 0")
+    await commit_expect(env, 2, resized, expected, faults=faults, label="resize 2 after the disable")
+    await check_free_granules(env, faults, "resize 2 after the disable")
     report(env, faults)
+
+
+async def check_free_granules(env, faults, label):
+    seen = await env.read(REG_FREE_GRANULES)
+    if seen != env.model.free_granules():
+        faults.append(f"FREE_GRANULES {seen} after {label}, model {env.model.free_granules()}")
 
 
 @cocotb.test(**watchdog(120_000))
