@@ -1129,6 +1129,68 @@ ACQ_DONE follows ACQ_SUCCESS, ACQ_FAILED follows ACQ_NO_PILOT and ACQ_SPLIT,
 LOCKED follows the entry into the locked state and LOCK_LOST follows
 LOCK_LOSS.
 
+*Event timing.* Cycles at the host port are counted as follows. A write
+takes effect at the end of the cycle before ``s_axil_bvalid`` rises for it,
+so the new value reads from the cycle in which BVALID rises. A read returns
+the registers as they stood two cycles before ``s_axil_rvalid`` rises for
+it, which we call its sample cycle. A value that is "set in cycle t" is seen
+by every read whose sample cycle is t or later.
+
+The rule is the same for every bit. An EVENT bit is set in the same cycle
+as the counter that counts its event, or for a commit in the cycle in which
+STATUS shows the end of the check. Where the event has a cycle of its own,
+that is three cycles after it. A counter that is saturated, or cleared in
+that cycle, stays as it is, and the bit is set all the same. With A the
+cycle in which a commit is accepted, B the cycle of an acquisition
+write-back, F the cycle in which a failed attempt ends and D the
+decision cycle of a tracking estimate (`Estimates and channel events`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set in cycle
+     - Seen at the ports
+   * - COMMIT_ACCEPTED
+     - A + 3
+     - in the cycle in which STATUS.CHECKING reads 0 and REASON reads 0
+   * - COMMIT_REJECTED
+     - when the check ends
+     - in the cycle in which STATUS.CHECKING reads 0 and REASON reads the
+       reason
+   * - ACQ_DONE
+     - B + 3
+     - in the cycle in which ACQ_SUCCESS counts
+   * - ACQ_FAILED
+     - F + 3
+     - in the cycle in which ACQ_NO_PILOT or ACQ_SPLIT counts
+   * - LOCKED
+     - D + 3
+     - two cycles after STATUS.STATE first reads 3
+   * - LOCK_LOST
+     - D + 3
+     - in the cycle in which LOCK_LOSS counts
+   * - ERROR
+     - when the error counts
+     - in the cycle in which the error counter counts
+
+These cycles can be found at the ports. STATUS.CHECKING reads 1 from the
+cycle in which BVALID of the COMMIT write rises. STATUS.PENDING reads 1 from
+A + 1 for every accepted commit, and for a commit that applies at once it
+reads 0 again from A + 3. A disable also shows A on the input, because
+beats of the channel are counted as DROP_DISABLED from A on. STATUS.STATE
+shows the outcome of a decision from D + 1 and the tracking state of a
+write-back from B + 1, and RESULT 0 and RESULT 1 read the written values
+from B + 2.
+
+``irq`` is registered. It is high in a cycle exactly when, in the cycle
+before, some channel had an EVENT bit set whose IRQ_ENABLE bit was set.
+IRQ_STATUS shows the same per channel without the register. So ``irq``
+rises one cycle after an enabled bit is set, and falls one cycle after the
+last enabled bit is cleared or disabled. For example, a COMMIT_ACCEPTED
+with its enable set raises ``irq`` in A + 4, and an EVENT write that clears
+the only set bit drops it one cycle after its BVALID rises.
+
 .. list-table::
    :header-rows: 1
 

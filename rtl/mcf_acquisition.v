@@ -449,6 +449,30 @@ module mcf_acquisition #(
     end
   end
 
+  // Failures count one cycle after the attempt ends, like ACQ_SUCCESS after its
+  // write-back, so every outcome reaches its EVENT bit with the same lag.
+  wire no_pilot_now = (finish_live && finish_empty_reg) || resolve_no_pilot;
+  wire split_now = resolve_split;
+  reg no_pilot_reg;
+  reg split_reg;
+  reg [CW-1:0] no_pilot_channel_reg;
+  reg [CW-1:0] split_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      no_pilot_reg <= 1'b0;
+      split_reg    <= 1'b0;
+    end else begin
+      no_pilot_reg <= no_pilot_now;
+      split_reg    <= split_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    no_pilot_channel_reg <= decide ? finish_channel_reg : channel_reg[resolve_index];
+    split_channel_reg    <= channel_reg[resolve_index];
+  end
+
   // Outputs. An abort seen in the cycle of the decision still stops the write-back.
   assign acquired_valid = finish_live && !finish_empty_reg;
   assign acquired_channel = finish_channel_reg;
@@ -459,10 +483,10 @@ module mcf_acquisition #(
   assign result_write_value = decide ? finish_shift_word_reg : finish_word_reg;
   assign acq_success_valid = (step_reg == STEP_RESULT);
   assign acq_success_channel = finish_channel_reg;
-  assign acq_no_pilot_valid = (finish_live && finish_empty_reg) || resolve_no_pilot;
-  assign acq_no_pilot_channel = decide ? finish_channel_reg : channel_reg[resolve_index];
-  assign acq_split_valid = resolve_split;
-  assign acq_split_channel = channel_reg[resolve_index];
+  assign acq_no_pilot_valid = no_pilot_reg;
+  assign acq_no_pilot_channel = no_pilot_channel_reg;
+  assign acq_split_valid = split_reg;
+  assign acq_split_channel = split_channel_reg;
   assign buffer_release_valid = finish_live || resolve_no_pilot || resolve_split;
   assign buffer_release_buffer = decide ? finish_buffer_reg : resolve_buffer;
   assign odd_request_valid = resolve_odd;

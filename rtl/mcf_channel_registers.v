@@ -112,6 +112,7 @@ module mcf_channel_registers #(
   reg [`MCF_FREQUENCY_W-1:0] nco_frequency_reg;
   reg [EVENT_W-1:0] event_reg;
   reg [`MCF_STATE_W-1:0] state_reg;
+  reg locked_entered_reg;
 
   // Settings words are {granules, tracking, acquisition, config}
   wire [APPLIED_W-1:0] active_config_word = active_reg[APPLIED_W-1:0];
@@ -279,7 +280,9 @@ module mcf_channel_registers #(
       .counters     (counters)
   );
 
-  // Event bits
+  // Event bits. The state shows a decision one cycle after it, and the counters
+  // two cycles after their pulse, so the entry into LOCKED waits one more cycle to
+  // set its bit three cycles after the decision like LOCK_LOST.
   wire locked_entered = (channel_state == `MCF_STATE_LOCKED) && (state_reg != `MCF_STATE_LOCKED);
 
   wire [EVENT_W-1:0] event_set;
@@ -287,7 +290,7 @@ module mcf_channel_registers #(
   assign event_set[EVENT_REJECTED] = verdict_valid && !verdict_accepted;
   assign event_set[EVENT_ACQ_DONE] = event_hit[`MCF_COUNT_ACQ_SUCCESS];
   assign event_set[EVENT_ACQ_FAILED] = event_hit[`MCF_COUNT_ACQ_NO_PILOT] || event_hit[`MCF_COUNT_ACQ_SPLIT];
-  assign event_set[EVENT_LOCKED] = locked_entered;
+  assign event_set[EVENT_LOCKED] = locked_entered_reg;
   assign event_set[EVENT_LOCK_LOST] = event_hit[`MCF_COUNT_LOCK_LOSS];
   assign event_set[EVENT_ERROR] = |(event_hit & ERROR_COUNTERS);
 
@@ -302,6 +305,14 @@ module mcf_channel_registers #(
     end else begin
       event_reg <= (event_reg & ~event_clear) | event_set;
       state_reg <= channel_state;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      locked_entered_reg <= 1'b0;
+    end else begin
+      locked_entered_reg <= locked_entered;
     end
   end
 

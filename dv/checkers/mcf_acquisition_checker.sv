@@ -33,6 +33,8 @@ module mcf_acquisition_checker #(
     input logic                           acq_success_valid,
     input logic                           acq_no_pilot_valid,
     input logic                           acq_split_valid,
+    input logic                           no_pilot_now,
+    input logic                           split_now,
 
     // Internal state
     input logic [                    2:0] state_reg         [NUM_RETENTION],
@@ -144,7 +146,13 @@ module mcf_acquisition_checker #(
 
   assert_one_outcome :
   assert property (@(posedge clk) disable iff (off)
-      $onehot0({acquired_valid, acq_no_pilot_valid, acq_split_valid}));
+      $onehot0({acquired_valid, no_pilot_now, split_now}));
+
+  // Failures count in the cycle after the attempt ends
+  assert_failure_count_lag :
+  assert property (@(posedge clk) disable iff (off)
+      $past(rst_n) |->
+      acq_no_pilot_valid == $past(no_pilot_now) && acq_split_valid == $past(split_now));
 
   // One estimate per attempt, for a buffer that waits for it
   logic [NUM_RETENTION-1:0] estimate_seen;
