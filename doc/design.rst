@@ -218,7 +218,22 @@ Registers
 The AXI4-Lite slave has one outstanding read and one outstanding write.
 Commits are checked sequentially by ``mcf_commit_check``, which walks the
 shadow pilot table, sums the other channels' rates and computes the ring
-size without a divide. Event counters are 16-bit saturating flops.
+size without a divide. The loop gains of an automatic-mode commit are
+checked from the same snapshot, as 2 KP + KI against 131,072 in an 18-bit
+sum, and registered like the field checks, so GAINS costs no extra cycle.
+Event counters are 16-bit saturating flops.
+
+Counter events reach the counters through one register in
+``mcf_registers``, and an EVENT bit is set from the same pulse as its
+counter, so the two always move together. The acquisition sends
+ACQ_SUCCESS and its failure counts one cycle after the attempt ends, and the
+loop sends LOCK_LOSS one cycle after its decision, which puts those bits
+three cycles after their events. A commit verdict comes two cycles after
+the handover to the ingress and sets its bit together with the end of
+CHECKING. LOCKED has no counter. It is taken from the loop's state, which
+shows a decision one cycle later, and one extra register in
+``mcf_channel_registers`` brings it to the same three cycles. ``irq`` is the
+registered OR of every channel's enabled bits.
 
 The pilot tables are two 768 x 12 RAMs, the shadow one for the host and the
 commit check, and the active one for the hardware. An apply copies the
@@ -294,6 +309,16 @@ follow that one decision. An epoch raise counts from the cycle it is issued,
 whether the loop's own or an apply's, before the derotator shows it. The loop is
 the only writer of the derotator's estimate port, so a write-back, a loop
 update and a loss of lock can never meet there.
+
+A disable aborts an attempt from its acceptance, but its apply reaches the
+loop and the retention owner only two cycles later. The loop therefore
+takes the commit handshake of every disabling commit and marks its channel
+as disabling for those two cycles. The acquisition counts a marked
+channel's attempt as aborted, so a write-back or failure in that window
+writes nothing and counts nothing, the buffer stays owned, and the owner
+counts ACQ_ABORTED and frees it once the apply arrives. The loop also
+refuses a write-back of a marked channel itself, so it keeps the rule
+without relying on the acquisition.
 
 The generation is two bits and the epoch four, and a record can wait without
 bound, for example while its channel withholds credits and the host keeps

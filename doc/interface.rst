@@ -770,7 +770,11 @@ and ACQ_ABORTED counts. An attempt aborted before its Q = 1 pass started
 runs no analysis job, and one aborted after a split requests no odd pass.
 Nothing of an aborted attempt is written back, also when the abort comes in
 the cycle of the write-back. An estimate already under way is completed
-and discarded. The buffer stays owned until its analysis job in flight has
+and discarded. A disable aborts the attempt from the cycle of its
+acceptance on. So an attempt whose write-back or failure would fall in
+that cycle or later writes nothing back (no RESULT, no NCO frequency, no
+ACQ_SUCCESS), counts no failure and counts ACQ_ABORTED instead. There is
+no order-free window here. The buffer stays owned until its analysis job in flight has
 written its last word and the coarse search and the estimator have stopped
 reading it. A commit that applies at a start mark aborts the attempt a few
 cycles after the start-mark beat, so for a write-back within 8 cycles of
@@ -1297,6 +1301,9 @@ Concurrent access
      - Count = old count + amount + transfer - 1, limited to 0 to 255
    * - Acquisition write-back and an abort of the same attempt, same cycle
      - The abort wins and nothing is written back
+   * - Acquisition write-back or failure and the acceptance of a disable of
+       its channel, same cycle
+     - The disable wins. The attempt counts ACQ_ABORTED and nothing else
    * - Acquisition or loop write of the NCO and a host NCO_FREQUENCY write,
        same channel, same cycle
      - The hardware value becomes pending

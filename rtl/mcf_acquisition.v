@@ -33,6 +33,7 @@ module mcf_acquisition #(
     output wire [`MCF_RETENTION_ID_W-1:0] buffer_release_buffer,
     output wire [      NUM_RETENTION-1:0] estimator_busy,
     input  wire [      NUM_RETENTION-1:0] retention_aborted,
+    input  wire [       NUM_CHANNELS-1:0] channel_disabling,
 
     // Retention reads, latency 1
     output wire                             search_read_valid,
@@ -155,7 +156,23 @@ module mcf_acquisition #(
   // Age order of the attempts, older_reg[i * NUM_RETENTION + j]: i started before j
   reg [NUM_RETENTION*NUM_RETENTION-1:0] older_reg;
 
-  wire [NUM_RETENTION-1:0] aborted = aborted_reg | retention_aborted;
+  // A disable aborts the attempt from its acceptance on, two cycles before the
+  // retention owner sees its apply
+  reg [NUM_RETENTION-1:0] disabling;
+  integer disabling_buffer;
+
+  always @(*) begin
+    for (
+        disabling_buffer = 0;
+        disabling_buffer < NUM_RETENTION;
+        disabling_buffer = disabling_buffer + 1
+    ) begin
+      disabling[disabling_buffer] = (state_reg[disabling_buffer] != STATE_IDLE) &&
+          channel_disabling[channel_reg[disabling_buffer][CHANNEL_INDEX_W-1:0]];
+    end
+  end
+
+  wire [NUM_RETENTION-1:0] aborted = aborted_reg | retention_aborted | disabling;
   reg [NUM_RETENTION-1:0] live;
   reg [NUM_RETENTION-1:0] queued;
   reg [NUM_RETENTION-1:0] searched;
@@ -511,7 +528,7 @@ module mcf_acquisition #(
           aborted_reg[index] <= 1'b0;
           doubled_reg[index] <= 1'b0;
         end else begin
-          if (live[index] && retention_aborted[index]) begin
+          if (live[index] && (retention_aborted[index] || disabling[index])) begin
             aborted_reg[index] <= 1'b1;
           end
           case (state_reg[index])

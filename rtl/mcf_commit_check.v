@@ -3,7 +3,7 @@
 // Commit admission. COMMIT writes queue the channel in arrival order, and one
 // check at a time takes a snapshot of the channel's shadow settings, reads the
 // shadow pilot table in sequence and computes the ring size, then picks the first
-// failing rule (RANGE, PENDING, RATE, DRAINING, MEMORY). An accepted commit is
+// failing rule (RANGE, GAINS, PENDING, RATE, DRAINING, MEMORY). An accepted commit is
 // offered to the ingress and held until commit_ready. Its verdict follows one
 // cycle after the handover, when the ingress has taken the registered commit, so
 // CHECKING drops only once an immediate commit is applied, and the next check
@@ -80,6 +80,7 @@ module mcf_commit_check #(
   localparam [15:0] RATE_MAX = 16'd16384;
   // Bursts of all 16 channels together stay within the hold bound's margin
   localparam [15:0] DEPTH_MAX = 16'd128;
+  localparam [17:0] GAIN_SUM_LIMIT = 18'd131072;
 
   reg [2:0] state_reg;
   reg [CW-1:0] channel_reg;
@@ -135,6 +136,15 @@ module mcf_commit_check #(
       || (rate < RATE_MIN) || (rate > RATE_MAX) || (depth < 16'd2) || (depth > DEPTH_MAX)
       || (acq_pilots > ACQ_PILOT_LIMIT) || (track_pilots > TRACK_PILOT_LIMIT)
       || (lock_count == 4'd0) || (loss_count == 4'd0);
+
+  // GAINS: the loop of an automatic channel is stable only for KI > 0 and
+  // 2 KP + KI < 2 in unsigned 0.16
+  wire mode = config_reg[`MCF_CFG_MODE];
+  wire [15:0] proportional_gain = tracking_reg[`MCF_TRK_CFG_KP];
+  wire [15:0] integral_gain = tracking_reg[`MCF_TRK_CFG_KI];
+  wire [17:0] gain_sum = {1'b0, proportional_gain, 1'b0} + {2'b00, integral_gain};
+  wire gains_fail = (mode == `MCF_MODE_AUTO)
+      && ((integral_gain == 16'd0) || (gain_sum >= GAIN_SUM_LIMIT));
 
   // Table scan: the first P acquisition positions, then the first tracking ones
   wire [5:0] acq_scan_count = (acq_pilots > ACQ_PILOT_LIMIT) ? 6'd0 : acq_pilots;
@@ -199,6 +209,7 @@ module mcf_commit_check #(
   reg [20:0] others_rate_reg;
   reg        rate_fail_reg;
   reg        field_fail_reg;
+  reg        gains_fail_reg;
 
   always @(posedge clk) begin
     own_rate_reg         <= effective_rate[channel_reg*16+:16];
@@ -206,6 +217,7 @@ module mcf_commit_check #(
     others_rate_reg      <= total_rate - {5'd0, own_rate_aligned_reg};
     rate_fail_reg        <= (others_rate_reg + {5'd0, rate}) > RATE_LIMIT;
     field_fail_reg       <= field_fail;
+    gains_fail_reg       <= gains_fail;
   end
 
   // Decision inputs of the checked channel
@@ -220,6 +232,8 @@ module mcf_commit_check #(
   always @(*) begin
     if (field_fail_reg || table_fail_reg) begin
       reason = `MCF_REASON_RANGE;
+    end else if (gains_fail_reg) begin
+      reason = `MCF_REASON_GAINS;
     end else if (pending_now) begin
       reason = `MCF_REASON_PENDING;
     end else if (rate_fail_reg) begin

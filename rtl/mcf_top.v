@@ -76,6 +76,8 @@ module mcf_top #(
   wire [                  NUM_CHANNELS-1:0] channel_mode;
   wire [     NUM_CHANNELS*`MCF_STATE_W-1:0] channel_state;
   wire [                  NUM_CHANNELS-1:0] channel_acquiring;
+  wire                                      disable_accepted;
+  wire [                  NUM_CHANNELS-1:0] channel_disabling;
 
   // Input memory
   // A reduced input memory leaves the upper address bits unused
@@ -317,6 +319,9 @@ module mcf_top #(
   assign event_channel[`MCF_COUNT_STALE_GENERATION*CW+:CW] = stale_generation_channel;
   assign event_valid[`MCF_COUNT_LOCK_LOSS] = lock_loss_valid;
   assign event_channel[`MCF_COUNT_LOCK_LOSS*CW+:CW] = lock_loss_channel;
+
+  // Acceptance of a disabling commit, for the aborts that precede its apply
+  assign disable_accepted = commit_valid && !commit_config[`MCF_CFG_ENABLE];
 
   mcf_ingress #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -659,6 +664,7 @@ module mcf_top #(
       .buffer_release_buffer(buffer_release_buffer),
       .estimator_busy       (estimator_busy),
       .retention_aborted    (retention_aborted),
+      .channel_disabling    (channel_disabling),
       .search_read_valid    (search_read_valid),
       .search_read_buffer   (search_read_buffer),
       .search_read_address  (search_read_address),
@@ -780,6 +786,9 @@ module mcf_top #(
       .tracking_config         (tracking_config),
       .channel_generation      (channel_generation),
       .channel_epoch           (channel_epoch),
+      .disable_valid           (disable_accepted),
+      .disable_channel         (commit_channel),
+      .channel_disabling       (channel_disabling),
       .oldest_stale_generation (oldest_stale_generation),
       .oldest_stale_epoch      (oldest_stale_epoch),
       .decision_valid          (decision_valid),

@@ -22,6 +22,12 @@ module mcf_track_loop #(
     input wire [NUM_CHANNELS*`MCF_GENERATION_W-1:0] channel_generation,
     input wire [NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch,
 
+    // Acceptance of a commit that disables a channel, and the channels whose
+    // disable is accepted but not yet applied
+    input  wire                      disable_valid,
+    input  wire [`MCF_CHANNEL_W-1:0] disable_channel,
+    output wire [  NUM_CHANNELS-1:0] channel_disabling,
+
     // Oldest captured record of each channel marked stale, and the decisions
     // that take it
     input  wire [  NUM_CHANNELS-1:0] oldest_stale_generation,
@@ -119,24 +125,51 @@ module mcf_track_loop #(
     end
   endfunction
 
+  // A disable aborts an attempt from its acceptance on, but its apply reaches
+  // us two cycles later. Until then the channel is marked as disabling here.
+  reg disable_reg;
+  reg [CW-1:0] disable_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disable_reg <= 1'b0;
+    end else begin
+      disable_reg <= disable_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    disable_channel_reg <= disable_channel;
+  end
+
+  generate
+    for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : g_disabling
+      assign channel_disabling[channel] = (disable_valid && disable_channel == channel) ||
+          (disable_reg && disable_channel_reg == channel);
+    end
+  endgenerate
+
   // Write-back lookup
   wire est_tracking = est_valid && est_source;
   reg [SW-1:0] writeback_state;
+  reg writeback_disabling;
   integer lookup_index;
 
   always @(*) begin
     writeback_state = `MCF_STATE_HOST;
+    writeback_disabling = 1'b0;
     for (lookup_index = 0; lookup_index < NUM_CHANNELS; lookup_index = lookup_index + 1) begin
       if (acquired_channel == lookup_index[CW-1:0]) begin
         writeback_state = channel_state[lookup_index*SW+:SW];
+        writeback_disabling = channel_disabling[lookup_index];
       end
     end
   end
 
-  // A write-back that meets an apply of its channel is dropped, as the apply
-  // aborts the attempt.
+  // A write-back that meets an apply of its channel, or a disable of it that
+  // is accepted but not yet applied, is dropped, as both abort the attempt.
   wire writeback_accept = acquired_valid && writeback_state != `MCF_STATE_HOST &&
-      !(apply_valid && apply_channel == acquired_channel);
+      !writeback_disabling && !(apply_valid && apply_channel == acquired_channel);
 
   // Epoch raises of applies. The derotator shows an apply's raise two cycles
   // after the apply, while generation, enable and mode change with it, so we

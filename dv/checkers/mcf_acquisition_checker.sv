@@ -17,6 +17,7 @@ module mcf_acquisition_checker #(
     input logic [`MCF_RETENTION_ID_W-1:0] buffer_release_buffer,
     input logic [      NUM_RETENTION-1:0] estimator_busy,
     input logic [      NUM_RETENTION-1:0] retention_aborted,
+    input logic [      NUM_RETENTION-1:0] disabling,
 
     input logic                           search_read_valid,
     input logic [`MCF_RETENTION_ID_W-1:0] search_read_buffer,
@@ -132,6 +133,7 @@ module mcf_acquisition_checker #(
   assert property (@(posedge clk) disable iff (off)
       acquired_valid |->
       !retention_aborted[finish_buffer_reg] && !aborted_reg[finish_buffer_reg] &&
+      !disabling[finish_buffer_reg] &&
       state_reg[finish_buffer_reg] == STATE_ESTIMATING);
 
   // A write-back writes RESULT 1 and then RESULT 0 with the success count

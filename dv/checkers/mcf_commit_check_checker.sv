@@ -17,7 +17,9 @@ module mcf_commit_check_checker #(
     input logic                    verdict_accepted,
     input logic [             2:0] verdict_reason,
     input logic [             3:0] verdict_channel,
-    input logic [NUM_CHANNELS-1:0] checking
+    input logic [NUM_CHANNELS-1:0] checking,
+    input logic [  `MCF_CFG_W-1:0] config_reg,
+    input logic [`MCF_TRK_CFG_W-1:0] tracking_reg
 );
 
   // Assertions start with the first reset, because the simulator may see a
@@ -72,6 +74,21 @@ module mcf_commit_check_checker #(
       verdict_channel
   )]);
 
+  // Gains of an automatic channel inside the stable region, KI > 0 and 2 KP + KI < 2
+  wire [15:0] proportional_gain = tracking_reg[`MCF_TRK_CFG_KP];
+  wire [15:0] integral_gain = tracking_reg[`MCF_TRK_CFG_KI];
+  wire gains_stable = integral_gain != 16'd0 &&
+      (2 * int'(proportional_gain) + int'(integral_gain)) < 131072;
+  wire automatic_enable = config_reg[`MCF_CFG_ENABLE] && config_reg[`MCF_CFG_MODE];
+
+  accepted_gains_stable :
+  assert property (@(posedge clk) disable iff (off)
+      commit_valid && automatic_enable |-> gains_stable);
+
+  gains_reason_for_unstable_gains :
+  assert property (@(posedge clk) disable iff (off)
+      verdict_valid && verdict_reason == `MCF_REASON_GAINS |-> automatic_enable && !gains_stable);
+
   // Commit verdicts, every rejection reason
   cover_commit_accepted :
   cover property (@(posedge clk) disable iff (off) verdict_valid && verdict_accepted);
@@ -87,6 +104,9 @@ module mcf_commit_check_checker #(
   cover_reject_pending :
   cover property (@(posedge clk) disable iff (off)
       verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_PENDING);
+  cover_reject_gains :
+  cover property (@(posedge clk) disable iff (off)
+      verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_GAINS);
   cover_reject_draining :
   cover property (@(posedge clk) disable iff (off)
       verdict_valid && !verdict_accepted && verdict_reason == `MCF_REASON_DRAINING);
@@ -109,5 +129,7 @@ bind mcf_commit_check mcf_commit_check_checker #(
     .verdict_accepted(verdict_accepted),
     .verdict_reason  (verdict_reason),
     .verdict_channel (verdict_channel),
-    .checking        (checking)
+    .checking        (checking),
+    .config_reg      (config_reg),
+    .tracking_reg    (tracking_reg)
 );

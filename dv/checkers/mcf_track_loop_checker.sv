@@ -41,6 +41,9 @@ module mcf_track_loop_checker #(
     input logic                      raise_in_flight,
     input logic                      apply_valid,
     input logic                      acquired_valid,
+    input logic                      disable_valid,
+    input logic [`MCF_CHANNEL_W-1:0] disable_channel,
+    input logic                      writeback_disabling,
     input logic [`MCF_CHANNEL_W-1:0] op_channel_reg
 );
 
@@ -74,6 +77,18 @@ module mcf_track_loop_checker #(
 
   write_back_and_commit_apart :
   assert property (@(posedge clk) disable iff (off) !(writeback_accept && context_write));
+
+  // A disable aborts the attempt from its acceptance on, so no write-back of its
+  // channel is taken in the cycle of the acceptance or in the next one. From the
+  // apply on the channel is host-tuned.
+  write_back_not_at_disable :
+  assert property (@(posedge clk) disable iff (off)
+      writeback_accept |-> !(disable_valid && disable_channel == acquired_channel));
+
+  write_back_not_after_disable :
+  assert property (@(posedge clk) disable iff (off)
+      $past(rst_n) && writeback_accept |->
+      !($past(disable_valid) && $past(disable_channel) == acquired_channel));
 
   // NCO writes: a raise comes from a write-back or a loss, a plain write from an update
   nco_raise_source :
@@ -284,6 +299,9 @@ module mcf_track_loop_checker #(
   cover_drop_without_pilots :
   cover property (@(posedge clk) disable iff (off)
       commit_fire && decision_accept && decision_hold_reg);
+
+  cover_write_back_dropped_by_disable :
+  cover property (@(posedge clk) disable iff (off) acquired_valid && writeback_disabling);
 
   cover_decision_with_apply :
   cover property (@(posedge clk) disable iff (off) commit_fire && apply_valid);

@@ -141,6 +141,7 @@ module mcf_acquisition_harness #(
       .buffer_release_buffer(buffer_release_buffer),
       .estimator_busy       (estimator_busy),
       .retention_aborted    (retention_aborted),
+      .channel_disabling    ({NUM_CHANNELS{1'b0}}),
       .search_read_valid    (search_read_valid),
       .search_read_buffer   (search_read_buffer),
       .search_read_address  (search_read_address),

@@ -94,6 +94,7 @@ REASON_RATE = 2
 REASON_MEMORY = 3
 REASON_PENDING = 4
 REASON_DRAINING = 5
+REASON_GAINS = 6
 
 # Counter ids
 COUNT_ACQ_SUCCESS = 11
@@ -243,6 +244,14 @@ def range_ok(settings, table):
         if k and position <= track[k - 1]:
             return False
     return True
+
+
+def gains_ok(settings):
+    """GAINS rule of the commit check: the loop is stable for KI > 0 and 2 KP + KI < 2,
+    both unsigned 0.16. Only an automatic-mode commit is checked."""
+    gains = settings.words[TRACK_GAINS]
+    kp, ki = gains & 0xFFFF, gains >> 16
+    return not settings.mode or (ki > 0 and 2 * kp + ki < 2 * 65536)
 
 
 class Commit:

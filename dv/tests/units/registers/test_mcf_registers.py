@@ -16,11 +16,13 @@ from registers_env import (
     EVENT_LOCKED, FREE_GRANULES, ID, ID_VALUE, IRQ_ENABLE, IRQ_STATUS, NCO_CURRENT,
     NCO_FREQUENCY, NUM_CHANNELS, NUM_RETENTION, PARAMS, PERF_BUSY, PERF_READY, PREFIX, RATE,
     VERSION, VERSION_VALUE,
-    REASON_DRAINING, REASON_MEMORY, REASON_NONE, REASON_PENDING, REASON_RANGE, REASON_RATE,
+    REASON_DRAINING, REASON_GAINS, REASON_MEMORY, REASON_NONE, REASON_PENDING, REASON_RANGE,
+    REASON_RATE,
     RESERVE_TIMEOUT, RESULT, RING, SHADOW_MASKS, STATE_LOCKED, STATUS, STATUS_CHECKING,
     STATUS_DRAINING, STATUS_ENABLED, STATUS_PENDING, STATUS_REASON_SHIFT, STATUS_STATE_SHIFT,
     TABLE_ENTRIES, TOTAL_GRANULES, TOTAL_RATE, TRACK_CONFIG, TRACK_FLOOR, TRACK_GAINS,
-    TRACK_LIMITS, Env, Settings, ceil_div, channel_address, lane_mask, range_ok, ring_granules,
+    TRACK_LIMITS, Env, Settings, ceil_div, channel_address, gains_ok, lane_mask, range_ok,
+    ring_granules,
     table_address)
 
 REPO_ROOT = Path(__file__).resolve().parents[4]
@@ -30,6 +32,14 @@ CONTIGUOUS_STROBES = [0x1, 0x2, 0x4, 0x8, 0x3, 0x6, 0xC, 0x7, 0xE, 0xF]
 
 def random_strobe(rng):
     return rng.choice(CONTIGUOUS_STROBES)
+
+
+def stable_gains(bits):
+    """TRACK_GAINS from 32 random bits, folded to KI > 0 and 2 KP + KI < 2 so that any
+    MODE passes GAINS."""
+    ki = (bits >> 16) or 1
+    kp = (bits & 0xFFFF) % ((2 * 65536 - 1 - ki) // 2 + 1)
+    return kp | (ki << 16)
 
 
 def valid_settings(rng, size=None, enable=1, mode=None):
@@ -45,7 +55,7 @@ def valid_settings(rng, size=None, enable=1, mode=None):
     s.words[ACQ_THRESHOLD] = rng.getrandbits(32)
     s.words[TRACK_CONFIG] = (rng.randint(0, 16) | (rng.randint(1, 15) << 8)
                              | (rng.randint(1, 15) << 12))
-    s.words[TRACK_GAINS] = rng.getrandbits(32)
+    s.words[TRACK_GAINS] = stable_gains(rng.getrandbits(32))
     s.words[TRACK_LIMITS] = rng.getrandbits(32)
     s.words[TRACK_FLOOR] = rng.getrandbits(16)
     return s
@@ -96,6 +106,8 @@ class CommitChecker:
             return REASON_NONE, 0, 0, 1
         if not range_ok(s, self.tables[channel]):
             return REASON_RANGE, None, None, None
+        if not gains_ok(s):
+            return REASON_GAINS, None, None, None
         if ingress.pending[channel] is not None:
             return REASON_PENDING, None, None, None
         others = sum(ingress.effective_rate(c) for c in range(NUM_CHANNELS) if c != channel)
@@ -180,6 +192,7 @@ async def test_header_matches_map(dut):
         "MCF_EVENT_ERROR": EVENT_ERROR, "MCF_REASON_RANGE": REASON_RANGE,
         "MCF_REASON_RATE": REASON_RATE, "MCF_REASON_MEMORY": REASON_MEMORY,
         "MCF_REASON_PENDING": REASON_PENDING, "MCF_REASON_DRAINING": REASON_DRAINING,
+        "MCF_REASON_GAINS": REASON_GAINS,
         "MCF_COUNT_ACQ_SUCCESS": COUNT_ACQ_SUCCESS, "MCF_COUNT_LOCK_LOSS": COUNT_LOCK_LOSS,
         "MCF_COUNTERS": COUNTERS, "MCF_RESERVE_TIMEOUT_RESET": RESERVE_TIMEOUT_RESET,
         "MCF_CREDIT_ADD_MASK": 0x1FF, "MCF_ACQ_DETECT_FRACTION": 8,
@@ -912,10 +925,96 @@ async def test_commit_reasons(dut):
         assert checker.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
 
 
+def with_gains(settings, kp, ki, mode=1, enable=1):
+    s = settings.copy()
+    s.words[TRACK_GAINS] = kp | (ki << 16)
+    s.words[CONFIG] = (s.words[CONFIG] & ~3) | enable | (mode << 1)
+    return s
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_commit_gains(dut):
+    """GAINS on each side of its bounds, KI = 0 / 1 and 2 KP + KI = 131,071 / 131,072, not
+    checked for MODE = 0 or a disable, and its place after RANGE and before PENDING and RATE."""
+    rng = random.Random(43)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+    channel = 6
+    base = valid_settings(rng, size=0, mode=1)
+    base.words[RATE] = 4096
+    await checker.program(channel, base, valid_table(rng, 0))
+    off = Settings()
+
+    # KP, KI, MODE, ENABLE and the reason of the specification's rule
+    cases = [
+        (0, 0, 1, 1, REASON_GAINS),
+        (0, 1, 1, 1, REASON_NONE),
+        (65535, 0, 1, 1, REASON_GAINS),
+        (65535, 1, 1, 1, REASON_NONE),
+        (65535, 2, 1, 1, REASON_GAINS),
+        (32768, 65535, 1, 1, REASON_NONE),
+        (32769, 65534, 1, 1, REASON_GAINS),
+        (32769, 65533, 1, 1, REASON_NONE),
+        (40000, 51071, 1, 1, REASON_NONE),
+        (40000, 51072, 1, 1, REASON_GAINS),
+        (65535, 65535, 1, 1, REASON_GAINS),
+        (0, 0, 0, 1, REASON_NONE),
+        (65535, 65535, 0, 1, REASON_NONE),
+        (0, 0, 1, 0, REASON_NONE),
+    ]
+    for kp, ki, mode, enable, reason in cases:
+        settings = with_gains(base, kp, ki, mode, enable)
+        await checker.program(channel, settings)
+        got, _ = await checker.commit(channel, reason)
+        if got == REASON_NONE and enable:
+            status = await env.read_ok(channel_address(channel, STATUS))
+            assert status & STATUS_ENABLED, f"KP {kp} KI {ki} MODE {mode}: not enabled"
+            await checker.program(channel, off)
+            await checker.commit(channel, REASON_NONE)
+            await ClockCycles(dut.clk, 4)
+
+    # RANGE comes first
+    ranged = with_gains(base, 0, 0)
+    ranged.words[DEPTH] = 0
+    await checker.program(channel, ranged)
+    await checker.commit(channel, REASON_RANGE)
+
+    # GAINS before PENDING: a commit of an enabled channel waits for its start mark
+    await checker.program(channel, with_gains(base, 0, 1, mode=0))
+    await checker.commit(channel, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    await checker.program(channel, with_gains(base, 100, 200))
+    await checker.commit(channel, REASON_NONE)
+    assert env.ingress.pending[channel] is not None
+    await checker.program(channel, with_gains(base, 65535, 2))
+    await checker.commit(channel, REASON_GAINS)
+    await checker.program(channel, with_gains(base, 100, 200))
+    await checker.commit(channel, REASON_PENDING)
+    env.ingress.start_mark(channel)
+    await ClockCycles(dut.clk, 4)
+
+    # GAINS before RATE, with the other channels at 61,440 and this one raised to 8,192
+    others = [c for c in range(NUM_CHANNELS) if c != channel][:4]
+    for other, rate in zip(others, (16384, 16384, 16384, 12288)):
+        full = valid_settings(rng, size=0, mode=0)
+        full.words[RATE] = rate
+        await checker.program(other, full, valid_table(rng, 0))
+        await checker.commit(other, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    faster = with_gains(base, 0, 0)
+    faster.words[RATE] = 8192
+    await checker.program(channel, faster)
+    await checker.commit(channel, REASON_GAINS)
+    await checker.program(channel, with_gains(faster, 0, 1))
+    await checker.commit(channel, REASON_RATE)
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_commit_random(dut):
     """Random commits against the specification's rules, ring size included."""
     rng = random.Random(57)
+    gains_rng = random.Random(58)
     env = Env(dut)
     await env.start()
     checker = CommitChecker(env)
@@ -945,6 +1044,20 @@ async def test_commit_random(dut):
         env.ingress.draining[channel] = int(rng.random() < 0.1)
         if rng.random() < 0.15:
             env.ingress.free = rng.randrange(48)
+        # An automatic-mode commit with gains outside the stable region goes first now and
+        # then, from its own generator, so the commits above keep their sequence
+        if s.enable and gains_rng.random() < 0.15:
+            unstable = s.copy()
+            unstable.words[CONFIG] |= 2
+            if gains_rng.random() < 0.5:
+                ki, kp = 0, gains_rng.getrandbits(16)
+            else:
+                ki = gains_rng.randint(3, 65535)
+                kp = gains_rng.randint((131073 - ki) // 2, 65535)
+            unstable.words[TRACK_GAINS] = kp | (ki << 16)
+            await checker.program(channel, unstable)
+            await checker.commit(channel)
+            await checker.program(channel, s)
         await checker.commit(channel)
         for other in range(NUM_CHANNELS):
             if env.ingress.pending[other] is not None and rng.random() < 0.5:
@@ -956,8 +1069,8 @@ async def test_commit_random(dut):
             total = sum(env.ingress.effective_rate(c) for c in range(NUM_CHANNELS))
             assert await env.read_ok(TOTAL_RATE) == total
     dut._log.info("reasons seen: %s", checker.reasons)
-    for reason in (REASON_NONE, REASON_RANGE, REASON_RATE, REASON_MEMORY, REASON_PENDING,
-                   REASON_DRAINING):
+    for reason in (REASON_NONE, REASON_RANGE, REASON_GAINS, REASON_RATE, REASON_MEMORY,
+                   REASON_PENDING, REASON_DRAINING):
         assert checker.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
 
 

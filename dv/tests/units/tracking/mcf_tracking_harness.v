@@ -42,6 +42,10 @@ module mcf_tracking_harness #(
     input wire [NUM_CHANNELS*`MCF_GENERATION_W-1:0] channel_generation,
     input wire [     NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch,
 
+    input  wire                      disable_valid,
+    input  wire [`MCF_CHANNEL_W-1:0] disable_channel,
+    output wire [  NUM_CHANNELS-1:0] channel_disabling,
+
     input wire                        acquired_valid,
     input wire [  `MCF_CHANNEL_W-1:0] acquired_channel,
     input wire [`MCF_FREQUENCY_W-1:0] acquired_frequency,
@@ -125,6 +129,9 @@ module mcf_tracking_harness #(
       .tracking_config         (tracking_config),
       .channel_generation      (channel_generation),
       .channel_epoch           (channel_epoch),
+      .disable_valid           (disable_valid),
+      .disable_channel         (disable_channel),
+      .channel_disabling       (channel_disabling),
       .oldest_stale_generation ({NUM_CHANNELS{1'b0}}),
       .oldest_stale_epoch      ({NUM_CHANNELS{1'b0}}),
       .decision_valid          (),

@@ -98,6 +98,55 @@ async def test_write_back_meets_apply(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
+async def test_disable_at_write_back(dut):
+    """Disables accepted from 4 cycles before to 4 cycles after a write-back of their channel,
+    with the apply 2 cycles after each acceptance. A disable aborts the attempt from its
+    acceptance on, so the write-back is taken only when the acceptance comes later, and a
+    disable of another channel never stops it."""
+    harness = Harness(dut)
+    await harness.start()
+    bench = LoopBench(harness)
+    monitor = bench.monitor
+    channel = 9
+    cases = [(offset, channel) for offset in range(-4, 5)] + [(0, 2), (-1, 2)]
+    for index, (offset, disabled) in enumerate(cases):
+        for target in sorted({channel, disabled}):
+            await bench.cycle(applies=[(target, 0, 0)])
+            await bench.cycle(applies=[(target, 1, 1)])
+        await bench.quiet(4)
+        assert bench.model.state[channel] == STATE_ACQUIRE
+        frequency = 0x02000000 + 0x10000 * index
+        back = harness.cycle + 4
+        accept = back + offset
+        taken = accept > back or disabled != channel
+        label = f"disable of channel {disabled} accepted {offset:+d} cycles from the write-back"
+
+        for _ in range(13):
+            now = harness.cycle + 1
+            applies = [(disabled, 0, 1)] if now == accept + 2 else []
+            for apply in applies:
+                bench.model_apply(*apply)
+            write_back = (channel, frequency) if now == back else None
+            if write_back is not None and taken:
+                bench.model.write_back(*write_back)
+            await bench.step(applies, write_back, disable=disabled if now == accept else None)
+
+            # The state seen in each cycle, from the rule alone
+            if disabled == channel and now >= accept + 2:
+                expected = STATE_HOST
+            elif taken and now > back:
+                expected = STATE_TRACK
+            else:
+                expected = STATE_ACQUIRE
+            seen = monitor.states()[channel]
+            assert seen == expected, f"{label}: state {seen} in cycle {now - back:+d}, expected {expected}"
+        await bench.quiet()
+        bench.check(label)
+        writes = [write for write in monitor.nco_writes if write[0] == channel and write[1] == frequency]
+        assert len(writes) == int(taken), f"{label}: {len(writes)} write-backs taken"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_stale_estimates(dut):
     """Generation first, then epoch, then the silent drop outside tracking."""
     harness = Harness(dut)

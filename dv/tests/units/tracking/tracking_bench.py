@@ -50,6 +50,8 @@ class Harness:
         dut.trk_ready.value = 0
         dut.apply_valid.value = 0
         dut.apply_channel.value = 0
+        dut.disable_valid.value = 0
+        dut.disable_channel.value = 0
         dut.acquired_valid.value = 0
         dut.acquired_channel.value = 0
         dut.acquired_frequency.value = 0
@@ -208,9 +210,9 @@ class LoopBench:
         fields.setdefault("peak_max", 1 << 22)
         return fields
 
-    async def step(self, applies=(), write_back=None, estimate=None):
+    async def step(self, applies=(), write_back=None, estimate=None, disable=None):
         """One cycle with at most one of each event, driven only. The estimate's fields
-        must be complete."""
+        must be complete, and disable is the channel of a disable accepted in this cycle."""
         harness = self.harness
         dut = self.dut
 
@@ -230,6 +232,9 @@ class LoopBench:
                 harness.generation[channel] = (harness.generation[channel] + 1) & 3
                 dut.apply_valid.value = 1
                 dut.apply_channel.value = channel
+            if disable is not None:
+                dut.disable_valid.value = 1
+                dut.disable_channel.value = disable
             if write_back is not None:
                 channel, frequency = write_back
                 dut.acquired_valid.value = 1
