@@ -679,6 +679,136 @@ async def test_events_and_irq(dut):
     assert met >= 1, "no set met a clear"
 
 
+class PortLog:
+    """irq in every cycle and the first cycle of every B and R response, from the ports."""
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.irq = {}
+        self.responses = []
+        self.write_responses = []
+
+    async def run(self):
+        dut = self.dut
+        r_busy = b_busy = False
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            self.irq[cycle] = int(dut.irq.value)
+            rvalid, bvalid = int(dut.s_axil_rvalid.value), int(dut.s_axil_bvalid.value)
+            if rvalid and not r_busy:
+                self.responses.append((cycle, int(dut.s_axil_rdata.value)))
+            if bvalid and not b_busy:
+                self.write_responses.append(cycle)
+            r_busy = rvalid and not int(dut.s_axil_rready.value)
+            b_busy = bvalid and not int(dut.s_axil_bready.value)
+
+    def rise_after(self, cycle):
+        return next(c for c in sorted(self.irq) if c > cycle and self.irq[c] and not self.irq[c - 1])
+
+    def samples(self, since):
+        """Reads answered after a cycle, as (sample cycle, data): two cycles before RVALID."""
+        return [(cycle - 2, data) for cycle, data in self.responses if cycle - 2 > since]
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_event_timing(dut):
+    """EVENT timing from the ports: a bit is set in the cycle in which its counter counts or
+    CHECKING falls, LOCKED two cycles after STATUS.STATE first reads 3, irq rises one cycle
+    after the bit and falls one cycle after the BVALID of the clearing write."""
+    env = Env(dut)
+    await env.start()
+    log = PortLog(dut, env)
+    cocotb.start_soon(log.run())
+    channel = 3
+    event_address = channel_address(channel, EVENT)
+    status_address = channel_address(channel, STATUS)
+    margins = set()
+
+    async def poll(address, cycles):
+        end = env.cycle + cycles
+        while env.cycle < end:
+            await env.read_ok(address)
+
+    async def cleared():
+        """Clears every bit and checks that irq drops one cycle after the write's BVALID."""
+        await env.write_ok(event_address, 0x7F)
+        done = log.write_responses[-1]
+        await ClockCycles(dut.clk, 3)
+        assert log.irq[done] == 1 and log.irq[done + 1] == 0, \
+            f"irq around the clear's BVALID in {done}: {[log.irq[c] for c in range(done - 1, done + 3)]}"
+
+    # Counted bits, with the event moved over the read stream
+    for event_id, bit in ((COUNT_ACQ_SUCCESS, EVENT_ACQ_DONE), (COUNT_ACQ_SPLIT, EVENT_ACQ_FAILED),
+                          (COUNT_LOCK_LOSS, EVENT_LOCK_LOST), (4, EVENT_ERROR)):
+        await env.write_ok(IRQ_ENABLE, bit)
+        address = channel_address(channel, COUNTER + 4 * event_id)
+        for delay in range(8):
+            before = await env.read_ok(address)
+            start = env.cycle
+            reader = cocotb.start_soon(poll(address, 40))
+            await ClockCycles(dut.clk, 8 + delay)
+            await env.pulse_events([(event_id, channel)])
+            await reader
+            rise = log.rise_after(start)
+            for sample, value in log.samples(start):
+                expected = before + 1 if sample >= rise - 1 else before
+                assert value == expected, \
+                    f"counter {event_id} sampled {sample - rise:+d} from irq: {value}, expected {expected}"
+                margins.add(sample - rise)
+            await cleared()
+
+    # COMMIT_ACCEPTED and COMMIT_REJECTED with the end of CHECKING
+    checker = CommitChecker(env)
+    await env.write_ok(IRQ_ENABLE, EVENT_COMMIT_ACCEPTED | EVENT_COMMIT_REJECTED)
+    broken = valid_settings(random.Random(5), size=0)
+    broken.words[DEPTH] = 0
+    for settings, bit in ((Settings(), EVENT_COMMIT_ACCEPTED), (broken, EVENT_COMMIT_REJECTED)):
+        await checker.program(channel, settings)
+        for delay in range(4):
+            start = env.cycle
+            reader = cocotb.start_soon(poll(status_address, 120))
+            await ClockCycles(dut.clk, 2 + delay)
+            await env.write_ok(channel_address(channel, COMMIT), 1)
+            written = log.write_responses[-1]
+            await reader
+            rise = log.rise_after(start)
+            samples = log.samples(start)
+            assert (await env.read_ok(event_address)) == bit
+            for sample, value in samples:
+                if sample < written:
+                    continue
+                checking = bool(value & STATUS_CHECKING)
+                assert checking == (sample < rise - 1), \
+                    f"CHECKING {int(checking)} sampled {sample - rise:+d} from irq"
+                margins.add(sample - rise)
+            await cleared()
+
+    # LOCKED, two cycles after the state shows
+    await env.write_ok(IRQ_ENABLE, EVENT_LOCKED)
+    for delay in range(4):
+        dut.channel_state.value = 2 << (2 * channel)
+        await ClockCycles(dut.clk, 4)
+        start = env.cycle
+        reader = cocotb.start_soon(poll(status_address, 40))
+        await ClockCycles(dut.clk, 8 + delay)
+        await RisingEdge(dut.clk)
+        dut.channel_state.value = 3 << (2 * channel)
+        await ReadOnly()
+        shown = env.cycle
+        await reader
+        assert log.rise_after(start) == shown + 3, f"LOCKED irq {log.rise_after(start) - shown} after the state"
+        for sample, value in log.samples(start):
+            state = (value >> STATUS_STATE_SHIFT) & 3
+            assert (state == STATE_LOCKED) == (sample >= shown), f"STATE {state} sampled {sample - shown:+d}"
+        await cleared()
+
+    # The reads must have straddled the edge of the rule
+    assert {-2, -1} <= margins, f"no sample just before and at the set cycle: {sorted(margins)}"
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_commit_reasons(dut):
     """Every rejection reason, acceptance, priority and the CHECKING rules."""
