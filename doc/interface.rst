@@ -774,9 +774,9 @@ and discarded. A disable aborts the attempt from the cycle of its
 acceptance on. So an attempt whose write-back or failure would fall in
 that cycle or later writes nothing back (no RESULT, no NCO frequency, no
 ACQ_SUCCESS), counts no failure and counts ACQ_ABORTED instead. There is
-no order-free window here. The buffer stays owned until its analysis job in flight has
-written its last word and the coarse search and the estimator have stopped
-reading it. A commit that applies at a start mark aborts the attempt a few
+no order-free window here. The buffer stays owned until its analysis job in
+flight has written its last word and the coarse search and the estimator
+have stopped reading it. A commit that applies at a start mark aborts the attempt a few
 cycles after the start-mark beat, so for a write-back within 8 cycles of
 that beat the order is free: either the attempt is aborted, or it is
 written back and the commit then applies to a tracking channel.
