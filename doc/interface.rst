@@ -1133,12 +1133,20 @@ ACQ_DONE follows ACQ_SUCCESS, ACQ_FAILED follows ACQ_NO_PILOT and ACQ_SPLIT,
 LOCKED follows the entry into the locked state and LOCK_LOST follows
 LOCK_LOSS.
 
-*Event timing.* Cycles at the host port are counted as follows. A write
-takes effect at the end of the cycle before ``s_axil_bvalid`` rises for it,
-so the new value reads from the cycle in which BVALID rises. A read returns
-the registers as they stood two cycles before ``s_axil_rvalid`` rises for
-it, which we call its sample cycle. A value that is "set in cycle t" is seen
-by every read whose sample cycle is t or later.
+*Event timing.* Cycle t is the clock period that begins with rising edge
+t. A transfer on a port (a beat or a handshake) is in cycle t when it
+happens in that period, so it is taken by the edge that ends it, and a
+level (``irq``, a register value) in cycle t is the value it holds in that
+period. Note that a testbench that stamps a transfer with the edge that
+takes it, but a level change with the edge that causes it, sees every
+transfer one cycle later than this.
+
+At the host port a write takes effect at the end of the cycle before
+``s_axil_bvalid`` rises for it, so the new value reads from the cycle in
+which BVALID rises. A read returns the registers as they stood two cycles
+before ``s_axil_rvalid`` rises for it, which we call its sample cycle. A
+value that is "set in cycle t" is seen by every read whose sample cycle is
+t or later.
 
 The rule is the same for every bit. An EVENT bit is set in the same cycle
 as the counter that counts its event, or for a commit in the cycle in which
@@ -1192,8 +1200,10 @@ before, some channel had an EVENT bit set whose IRQ_ENABLE bit was set.
 IRQ_STATUS shows the same per channel without the register. So ``irq``
 rises one cycle after an enabled bit is set, and falls one cycle after the
 last enabled bit is cleared or disabled. For example, a COMMIT_ACCEPTED
-with its enable set raises ``irq`` in A + 4, and an EVENT write that clears
-the only set bit drops it one cycle after its BVALID rises.
+with its enable set raises ``irq`` in A + 4 (A + 3 for the testbench of the
+note above, because it stamps the beats that show A one cycle late), and an
+EVENT write that clears the only set bit drops it one cycle after its
+BVALID rises.
 
 .. list-table::
    :header-rows: 1
