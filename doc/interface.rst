@@ -770,9 +770,13 @@ and ACQ_ABORTED counts. An attempt aborted before its Q = 1 pass started
 runs no analysis job, and one aborted after a split requests no odd pass.
 Nothing of an aborted attempt is written back, also when the abort comes in
 the cycle of the write-back. An estimate already under way is completed
-and discarded. The buffer stays owned until its analysis job in flight has
-written its last word and the coarse search and the estimator have stopped
-reading it. A commit that applies at a start mark aborts the attempt a few
+and discarded. A disable aborts the attempt from the cycle of its
+acceptance on. So an attempt whose write-back or failure would fall in
+that cycle or later writes nothing back (no RESULT, no NCO frequency, no
+ACQ_SUCCESS), counts no failure and counts ACQ_ABORTED instead. There is
+no order-free window here. The buffer stays owned until its analysis job in
+flight has written its last word and the coarse search and the estimator
+have stopped reading it. A commit that applies at a start mark aborts the attempt a few
 cycles after the start-mark beat, so for a write-back within 8 cycles of
 that beat the order is free: either the attempt is aborted, or it is
 written back and the commit then applies to a tracking channel.
@@ -1129,6 +1133,78 @@ ACQ_DONE follows ACQ_SUCCESS, ACQ_FAILED follows ACQ_NO_PILOT and ACQ_SPLIT,
 LOCKED follows the entry into the locked state and LOCK_LOST follows
 LOCK_LOSS.
 
+*Event timing.* Cycle t is the clock period that begins with rising edge
+t. A transfer on a port (a beat or a handshake) is in cycle t when it
+happens in that period, so it is taken by the edge that ends it, and a
+level (``irq``, a register value) in cycle t is the value it holds in that
+period. Note that a testbench that stamps a transfer with the edge that
+takes it, but a level change with the edge that causes it, sees every
+transfer one cycle later than this.
+
+At the host port a write takes effect at the end of the cycle before
+``s_axil_bvalid`` rises for it, so the new value reads from the cycle in
+which BVALID rises. A read returns the registers as they stood two cycles
+before ``s_axil_rvalid`` rises for it, which we call its sample cycle. A
+value that is "set in cycle t" is seen by every read whose sample cycle is
+t or later.
+
+The rule is the same for every bit. An EVENT bit is set in the same cycle
+as the counter that counts its event, or for a commit in the cycle in which
+STATUS shows the end of the check. Where the event has a cycle of its own,
+that is three cycles after it. A counter that is saturated, or cleared in
+that cycle, stays as it is, and the bit is set all the same. With A the
+cycle in which a commit is accepted, B the cycle of an acquisition
+write-back, F the cycle in which a failed attempt ends and D the
+decision cycle of a tracking estimate (`Estimates and channel events`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set in cycle
+     - Seen at the ports
+   * - COMMIT_ACCEPTED
+     - A + 3
+     - in the cycle in which STATUS.CHECKING reads 0 and REASON reads 0
+   * - COMMIT_REJECTED
+     - when the check ends
+     - in the cycle in which STATUS.CHECKING reads 0 and REASON reads the
+       reason
+   * - ACQ_DONE
+     - B + 3
+     - in the cycle in which ACQ_SUCCESS counts
+   * - ACQ_FAILED
+     - F + 3
+     - in the cycle in which ACQ_NO_PILOT or ACQ_SPLIT counts
+   * - LOCKED
+     - D + 3
+     - two cycles after STATUS.STATE first reads 3
+   * - LOCK_LOST
+     - D + 3
+     - in the cycle in which LOCK_LOSS counts
+   * - ERROR
+     - when the error counts
+     - in the cycle in which the error counter counts
+
+These cycles can be found at the ports. STATUS.CHECKING reads 1 from the
+cycle in which BVALID of the COMMIT write rises. STATUS.PENDING reads 1 from
+A + 1 for every accepted commit, and for a commit that applies at once it
+reads 0 again from A + 3. A disable also shows A on the input, because
+beats of the channel are counted as DROP_DISABLED from A on. STATUS.STATE
+shows the outcome of a decision from D + 1 and the tracking state of a
+write-back from B + 1, and RESULT 0 and RESULT 1 read the written values
+from B + 2.
+
+``irq`` is registered. It is high in a cycle exactly when, in the cycle
+before, some channel had an EVENT bit set whose IRQ_ENABLE bit was set.
+IRQ_STATUS shows the same per channel without the register. So ``irq``
+rises one cycle after an enabled bit is set, and falls one cycle after the
+last enabled bit is cleared or disabled. For example, a COMMIT_ACCEPTED
+with its enable set raises ``irq`` in A + 4 (A + 3 for the testbench of the
+note above, because it stamps the beats that show A one cycle late), and an
+EVENT write that clears the only set bit drops it one cycle after its
+BVALID rises.
+
 .. list-table::
    :header-rows: 1
 
@@ -1235,6 +1311,9 @@ Concurrent access
      - Count = old count + amount + transfer - 1, limited to 0 to 255
    * - Acquisition write-back and an abort of the same attempt, same cycle
      - The abort wins and nothing is written back
+   * - Acquisition write-back or failure and the acceptance of a disable of
+       its channel, same cycle
+     - The disable wins. The attempt counts ACQ_ABORTED and nothing else
    * - Acquisition or loop write of the NCO and a host NCO_FREQUENCY write,
        same channel, same cycle
      - The hardware value becomes pending

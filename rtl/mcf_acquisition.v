@@ -33,6 +33,7 @@ module mcf_acquisition #(
     output wire [`MCF_RETENTION_ID_W-1:0] buffer_release_buffer,
     output wire [      NUM_RETENTION-1:0] estimator_busy,
     input  wire [      NUM_RETENTION-1:0] retention_aborted,
+    input  wire [       NUM_CHANNELS-1:0] channel_disabling,
 
     // Retention reads, latency 1
     output wire                             search_read_valid,
@@ -155,7 +156,23 @@ module mcf_acquisition #(
   // Age order of the attempts, older_reg[i * NUM_RETENTION + j]: i started before j
   reg [NUM_RETENTION*NUM_RETENTION-1:0] older_reg;
 
-  wire [NUM_RETENTION-1:0] aborted = aborted_reg | retention_aborted;
+  // A disable aborts the attempt from its acceptance on, two cycles before the
+  // retention owner sees its apply
+  reg [NUM_RETENTION-1:0] disabling;
+  integer disabling_buffer;
+
+  always @(*) begin
+    for (
+        disabling_buffer = 0;
+        disabling_buffer < NUM_RETENTION;
+        disabling_buffer = disabling_buffer + 1
+    ) begin
+      disabling[disabling_buffer] = (state_reg[disabling_buffer] != STATE_IDLE) &&
+          channel_disabling[channel_reg[disabling_buffer][CHANNEL_INDEX_W-1:0]];
+    end
+  end
+
+  wire [NUM_RETENTION-1:0] aborted = aborted_reg | retention_aborted | disabling;
   reg [NUM_RETENTION-1:0] live;
   reg [NUM_RETENTION-1:0] queued;
   reg [NUM_RETENTION-1:0] searched;
@@ -449,6 +466,30 @@ module mcf_acquisition #(
     end
   end
 
+  // Failures count one cycle after the attempt ends, like ACQ_SUCCESS after its
+  // write-back, so every outcome reaches its EVENT bit with the same lag.
+  wire no_pilot_now = (finish_live && finish_empty_reg) || resolve_no_pilot;
+  wire split_now = resolve_split;
+  reg no_pilot_reg;
+  reg split_reg;
+  reg [CW-1:0] no_pilot_channel_reg;
+  reg [CW-1:0] split_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      no_pilot_reg <= 1'b0;
+      split_reg    <= 1'b0;
+    end else begin
+      no_pilot_reg <= no_pilot_now;
+      split_reg    <= split_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    no_pilot_channel_reg <= decide ? finish_channel_reg : channel_reg[resolve_index];
+    split_channel_reg    <= channel_reg[resolve_index];
+  end
+
   // Outputs. An abort seen in the cycle of the decision still stops the write-back.
   assign acquired_valid = finish_live && !finish_empty_reg;
   assign acquired_channel = finish_channel_reg;
@@ -459,10 +500,10 @@ module mcf_acquisition #(
   assign result_write_value = decide ? finish_shift_word_reg : finish_word_reg;
   assign acq_success_valid = (step_reg == STEP_RESULT);
   assign acq_success_channel = finish_channel_reg;
-  assign acq_no_pilot_valid = (finish_live && finish_empty_reg) || resolve_no_pilot;
-  assign acq_no_pilot_channel = decide ? finish_channel_reg : channel_reg[resolve_index];
-  assign acq_split_valid = resolve_split;
-  assign acq_split_channel = channel_reg[resolve_index];
+  assign acq_no_pilot_valid = no_pilot_reg;
+  assign acq_no_pilot_channel = no_pilot_channel_reg;
+  assign acq_split_valid = split_reg;
+  assign acq_split_channel = split_channel_reg;
   assign buffer_release_valid = finish_live || resolve_no_pilot || resolve_split;
   assign buffer_release_buffer = decide ? finish_buffer_reg : resolve_buffer;
   assign odd_request_valid = resolve_odd;
@@ -487,7 +528,7 @@ module mcf_acquisition #(
           aborted_reg[index] <= 1'b0;
           doubled_reg[index] <= 1'b0;
         end else begin
-          if (live[index] && retention_aborted[index]) begin
+          if (live[index] && (retention_aborted[index] || disabling[index])) begin
             aborted_reg[index] <= 1'b1;
           end
           case (state_reg[index])

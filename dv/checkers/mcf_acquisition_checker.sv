@@ -17,6 +17,7 @@ module mcf_acquisition_checker #(
     input logic [`MCF_RETENTION_ID_W-1:0] buffer_release_buffer,
     input logic [      NUM_RETENTION-1:0] estimator_busy,
     input logic [      NUM_RETENTION-1:0] retention_aborted,
+    input logic [      NUM_RETENTION-1:0] disabling,
 
     input logic                           search_read_valid,
     input logic [`MCF_RETENTION_ID_W-1:0] search_read_buffer,
@@ -33,6 +34,8 @@ module mcf_acquisition_checker #(
     input logic                           acq_success_valid,
     input logic                           acq_no_pilot_valid,
     input logic                           acq_split_valid,
+    input logic                           no_pilot_now,
+    input logic                           split_now,
 
     // Internal state
     input logic [                    2:0] state_reg         [NUM_RETENTION],
@@ -130,6 +133,7 @@ module mcf_acquisition_checker #(
   assert property (@(posedge clk) disable iff (off)
       acquired_valid |->
       !retention_aborted[finish_buffer_reg] && !aborted_reg[finish_buffer_reg] &&
+      !disabling[finish_buffer_reg] &&
       state_reg[finish_buffer_reg] == STATE_ESTIMATING);
 
   // A write-back writes RESULT 1 and then RESULT 0 with the success count
@@ -144,7 +148,13 @@ module mcf_acquisition_checker #(
 
   assert_one_outcome :
   assert property (@(posedge clk) disable iff (off)
-      $onehot0({acquired_valid, acq_no_pilot_valid, acq_split_valid}));
+      $onehot0({acquired_valid, no_pilot_now, split_now}));
+
+  // Failures count in the cycle after the attempt ends
+  assert_failure_count_lag :
+  assert property (@(posedge clk) disable iff (off)
+      $past(rst_n) |->
+      acq_no_pilot_valid == $past(no_pilot_now) && acq_split_valid == $past(split_now));
 
   // One estimate per attempt, for a buffer that waits for it
   logic [NUM_RETENTION-1:0] estimate_seen;

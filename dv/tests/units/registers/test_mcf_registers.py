@@ -16,11 +16,13 @@ from registers_env import (
     EVENT_LOCKED, FREE_GRANULES, ID, ID_VALUE, IRQ_ENABLE, IRQ_STATUS, NCO_CURRENT,
     NCO_FREQUENCY, NUM_CHANNELS, NUM_RETENTION, PARAMS, PERF_BUSY, PERF_READY, PREFIX, RATE,
     VERSION, VERSION_VALUE,
-    REASON_DRAINING, REASON_MEMORY, REASON_NONE, REASON_PENDING, REASON_RANGE, REASON_RATE,
+    REASON_DRAINING, REASON_GAINS, REASON_MEMORY, REASON_NONE, REASON_PENDING, REASON_RANGE,
+    REASON_RATE,
     RESERVE_TIMEOUT, RESULT, RING, SHADOW_MASKS, STATE_LOCKED, STATUS, STATUS_CHECKING,
     STATUS_DRAINING, STATUS_ENABLED, STATUS_PENDING, STATUS_REASON_SHIFT, STATUS_STATE_SHIFT,
     TABLE_ENTRIES, TOTAL_GRANULES, TOTAL_RATE, TRACK_CONFIG, TRACK_FLOOR, TRACK_GAINS,
-    TRACK_LIMITS, Env, Settings, ceil_div, channel_address, lane_mask, range_ok, ring_granules,
+    TRACK_LIMITS, Env, Settings, ceil_div, channel_address, gains_ok, lane_mask, range_ok,
+    ring_granules,
     table_address)
 
 REPO_ROOT = Path(__file__).resolve().parents[4]
@@ -30,6 +32,14 @@ CONTIGUOUS_STROBES = [0x1, 0x2, 0x4, 0x8, 0x3, 0x6, 0xC, 0x7, 0xE, 0xF]
 
 def random_strobe(rng):
     return rng.choice(CONTIGUOUS_STROBES)
+
+
+def stable_gains(bits):
+    """TRACK_GAINS from 32 random bits, folded to KI > 0 and 2 KP + KI < 2 so that any
+    MODE passes GAINS."""
+    ki = (bits >> 16) or 1
+    kp = (bits & 0xFFFF) % ((2 * 65536 - 1 - ki) // 2 + 1)
+    return kp | (ki << 16)
 
 
 def valid_settings(rng, size=None, enable=1, mode=None):
@@ -45,7 +55,7 @@ def valid_settings(rng, size=None, enable=1, mode=None):
     s.words[ACQ_THRESHOLD] = rng.getrandbits(32)
     s.words[TRACK_CONFIG] = (rng.randint(0, 16) | (rng.randint(1, 15) << 8)
                              | (rng.randint(1, 15) << 12))
-    s.words[TRACK_GAINS] = rng.getrandbits(32)
+    s.words[TRACK_GAINS] = stable_gains(rng.getrandbits(32))
     s.words[TRACK_LIMITS] = rng.getrandbits(32)
     s.words[TRACK_FLOOR] = rng.getrandbits(16)
     return s
@@ -96,6 +106,8 @@ class CommitChecker:
             return REASON_NONE, 0, 0, 1
         if not range_ok(s, self.tables[channel]):
             return REASON_RANGE, None, None, None
+        if not gains_ok(s):
+            return REASON_GAINS, None, None, None
         if ingress.pending[channel] is not None:
             return REASON_PENDING, None, None, None
         others = sum(ingress.effective_rate(c) for c in range(NUM_CHANNELS) if c != channel)
@@ -180,6 +192,7 @@ async def test_header_matches_map(dut):
         "MCF_EVENT_ERROR": EVENT_ERROR, "MCF_REASON_RANGE": REASON_RANGE,
         "MCF_REASON_RATE": REASON_RATE, "MCF_REASON_MEMORY": REASON_MEMORY,
         "MCF_REASON_PENDING": REASON_PENDING, "MCF_REASON_DRAINING": REASON_DRAINING,
+        "MCF_REASON_GAINS": REASON_GAINS,
         "MCF_COUNT_ACQ_SUCCESS": COUNT_ACQ_SUCCESS, "MCF_COUNT_LOCK_LOSS": COUNT_LOCK_LOSS,
         "MCF_COUNTERS": COUNTERS, "MCF_RESERVE_TIMEOUT_RESET": RESERVE_TIMEOUT_RESET,
         "MCF_CREDIT_ADD_MASK": 0x1FF, "MCF_ACQ_DETECT_FRACTION": 8,
@@ -666,6 +679,136 @@ async def test_events_and_irq(dut):
     assert met >= 1, "no set met a clear"
 
 
+class PortLog:
+    """irq in every cycle and the first cycle of every B and R response, from the ports."""
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.irq = {}
+        self.responses = []
+        self.write_responses = []
+
+    async def run(self):
+        dut = self.dut
+        r_busy = b_busy = False
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            self.irq[cycle] = int(dut.irq.value)
+            rvalid, bvalid = int(dut.s_axil_rvalid.value), int(dut.s_axil_bvalid.value)
+            if rvalid and not r_busy:
+                self.responses.append((cycle, int(dut.s_axil_rdata.value)))
+            if bvalid and not b_busy:
+                self.write_responses.append(cycle)
+            r_busy = rvalid and not int(dut.s_axil_rready.value)
+            b_busy = bvalid and not int(dut.s_axil_bready.value)
+
+    def rise_after(self, cycle):
+        return next(c for c in sorted(self.irq) if c > cycle and self.irq[c] and not self.irq[c - 1])
+
+    def samples(self, since):
+        """Reads answered after a cycle, as (sample cycle, data): two cycles before RVALID."""
+        return [(cycle - 2, data) for cycle, data in self.responses if cycle - 2 > since]
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_event_timing(dut):
+    """EVENT timing from the ports: a bit is set in the cycle in which its counter counts or
+    CHECKING falls, LOCKED two cycles after STATUS.STATE first reads 3, irq rises one cycle
+    after the bit and falls one cycle after the BVALID of the clearing write."""
+    env = Env(dut)
+    await env.start()
+    log = PortLog(dut, env)
+    cocotb.start_soon(log.run())
+    channel = 3
+    event_address = channel_address(channel, EVENT)
+    status_address = channel_address(channel, STATUS)
+    margins = set()
+
+    async def poll(address, cycles):
+        end = env.cycle + cycles
+        while env.cycle < end:
+            await env.read_ok(address)
+
+    async def cleared():
+        """Clears every bit and checks that irq drops one cycle after the write's BVALID."""
+        await env.write_ok(event_address, 0x7F)
+        done = log.write_responses[-1]
+        await ClockCycles(dut.clk, 3)
+        assert log.irq[done] == 1 and log.irq[done + 1] == 0, \
+            f"irq around the clear's BVALID in {done}: {[log.irq[c] for c in range(done - 1, done + 3)]}"
+
+    # Counted bits, with the event moved over the read stream
+    for event_id, bit in ((COUNT_ACQ_SUCCESS, EVENT_ACQ_DONE), (COUNT_ACQ_SPLIT, EVENT_ACQ_FAILED),
+                          (COUNT_LOCK_LOSS, EVENT_LOCK_LOST), (4, EVENT_ERROR)):
+        await env.write_ok(IRQ_ENABLE, bit)
+        address = channel_address(channel, COUNTER + 4 * event_id)
+        for delay in range(8):
+            before = await env.read_ok(address)
+            start = env.cycle
+            reader = cocotb.start_soon(poll(address, 40))
+            await ClockCycles(dut.clk, 8 + delay)
+            await env.pulse_events([(event_id, channel)])
+            await reader
+            rise = log.rise_after(start)
+            for sample, value in log.samples(start):
+                expected = before + 1 if sample >= rise - 1 else before
+                assert value == expected, \
+                    f"counter {event_id} sampled {sample - rise:+d} from irq: {value}, expected {expected}"
+                margins.add(sample - rise)
+            await cleared()
+
+    # COMMIT_ACCEPTED and COMMIT_REJECTED with the end of CHECKING
+    checker = CommitChecker(env)
+    await env.write_ok(IRQ_ENABLE, EVENT_COMMIT_ACCEPTED | EVENT_COMMIT_REJECTED)
+    broken = valid_settings(random.Random(5), size=0)
+    broken.words[DEPTH] = 0
+    for settings, bit in ((Settings(), EVENT_COMMIT_ACCEPTED), (broken, EVENT_COMMIT_REJECTED)):
+        await checker.program(channel, settings)
+        for delay in range(4):
+            start = env.cycle
+            reader = cocotb.start_soon(poll(status_address, 120))
+            await ClockCycles(dut.clk, 2 + delay)
+            await env.write_ok(channel_address(channel, COMMIT), 1)
+            written = log.write_responses[-1]
+            await reader
+            rise = log.rise_after(start)
+            samples = log.samples(start)
+            assert (await env.read_ok(event_address)) == bit
+            for sample, value in samples:
+                if sample < written:
+                    continue
+                checking = bool(value & STATUS_CHECKING)
+                assert checking == (sample < rise - 1), \
+                    f"CHECKING {int(checking)} sampled {sample - rise:+d} from irq"
+                margins.add(sample - rise)
+            await cleared()
+
+    # LOCKED, two cycles after the state shows
+    await env.write_ok(IRQ_ENABLE, EVENT_LOCKED)
+    for delay in range(4):
+        dut.channel_state.value = 2 << (2 * channel)
+        await ClockCycles(dut.clk, 4)
+        start = env.cycle
+        reader = cocotb.start_soon(poll(status_address, 40))
+        await ClockCycles(dut.clk, 8 + delay)
+        await RisingEdge(dut.clk)
+        dut.channel_state.value = 3 << (2 * channel)
+        await ReadOnly()
+        shown = env.cycle
+        await reader
+        assert log.rise_after(start) == shown + 3, f"LOCKED irq {log.rise_after(start) - shown} after the state"
+        for sample, value in log.samples(start):
+            state = (value >> STATUS_STATE_SHIFT) & 3
+            assert (state == STATE_LOCKED) == (sample >= shown), f"STATE {state} sampled {sample - shown:+d}"
+        await cleared()
+
+    # The reads must have straddled the edge of the rule
+    assert {-2, -1} <= margins, f"no sample just before and at the set cycle: {sorted(margins)}"
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_commit_reasons(dut):
     """Every rejection reason, acceptance, priority and the CHECKING rules."""
@@ -912,10 +1055,96 @@ async def test_commit_reasons(dut):
         assert checker.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
 
 
+def with_gains(settings, kp, ki, mode=1, enable=1):
+    s = settings.copy()
+    s.words[TRACK_GAINS] = kp | (ki << 16)
+    s.words[CONFIG] = (s.words[CONFIG] & ~3) | enable | (mode << 1)
+    return s
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
+async def test_commit_gains(dut):
+    """GAINS on each side of its bounds, KI = 0 / 1 and 2 KP + KI = 131,071 / 131,072, not
+    checked for MODE = 0 or a disable, and its place after RANGE and before PENDING and RATE."""
+    rng = random.Random(43)
+    env = Env(dut)
+    await env.start()
+    checker = CommitChecker(env)
+    channel = 6
+    base = valid_settings(rng, size=0, mode=1)
+    base.words[RATE] = 4096
+    await checker.program(channel, base, valid_table(rng, 0))
+    off = Settings()
+
+    # KP, KI, MODE, ENABLE and the reason of the specification's rule
+    cases = [
+        (0, 0, 1, 1, REASON_GAINS),
+        (0, 1, 1, 1, REASON_NONE),
+        (65535, 0, 1, 1, REASON_GAINS),
+        (65535, 1, 1, 1, REASON_NONE),
+        (65535, 2, 1, 1, REASON_GAINS),
+        (32768, 65535, 1, 1, REASON_NONE),
+        (32769, 65534, 1, 1, REASON_GAINS),
+        (32769, 65533, 1, 1, REASON_NONE),
+        (40000, 51071, 1, 1, REASON_NONE),
+        (40000, 51072, 1, 1, REASON_GAINS),
+        (65535, 65535, 1, 1, REASON_GAINS),
+        (0, 0, 0, 1, REASON_NONE),
+        (65535, 65535, 0, 1, REASON_NONE),
+        (0, 0, 1, 0, REASON_NONE),
+    ]
+    for kp, ki, mode, enable, reason in cases:
+        settings = with_gains(base, kp, ki, mode, enable)
+        await checker.program(channel, settings)
+        got, _ = await checker.commit(channel, reason)
+        if got == REASON_NONE and enable:
+            status = await env.read_ok(channel_address(channel, STATUS))
+            assert status & STATUS_ENABLED, f"KP {kp} KI {ki} MODE {mode}: not enabled"
+            await checker.program(channel, off)
+            await checker.commit(channel, REASON_NONE)
+            await ClockCycles(dut.clk, 4)
+
+    # RANGE comes first
+    ranged = with_gains(base, 0, 0)
+    ranged.words[DEPTH] = 0
+    await checker.program(channel, ranged)
+    await checker.commit(channel, REASON_RANGE)
+
+    # GAINS before PENDING: a commit of an enabled channel waits for its start mark
+    await checker.program(channel, with_gains(base, 0, 1, mode=0))
+    await checker.commit(channel, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    await checker.program(channel, with_gains(base, 100, 200))
+    await checker.commit(channel, REASON_NONE)
+    assert env.ingress.pending[channel] is not None
+    await checker.program(channel, with_gains(base, 65535, 2))
+    await checker.commit(channel, REASON_GAINS)
+    await checker.program(channel, with_gains(base, 100, 200))
+    await checker.commit(channel, REASON_PENDING)
+    env.ingress.start_mark(channel)
+    await ClockCycles(dut.clk, 4)
+
+    # GAINS before RATE, with the other channels at 61,440 and this one raised to 8,192
+    others = [c for c in range(NUM_CHANNELS) if c != channel][:4]
+    for other, rate in zip(others, (16384, 16384, 16384, 12288)):
+        full = valid_settings(rng, size=0, mode=0)
+        full.words[RATE] = rate
+        await checker.program(other, full, valid_table(rng, 0))
+        await checker.commit(other, REASON_NONE)
+    await ClockCycles(dut.clk, 4)
+    faster = with_gains(base, 0, 0)
+    faster.words[RATE] = 8192
+    await checker.program(channel, faster)
+    await checker.commit(channel, REASON_GAINS)
+    await checker.program(channel, with_gains(faster, 0, 1))
+    await checker.commit(channel, REASON_RATE)
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")  # cycle watchdog
 async def test_commit_random(dut):
     """Random commits against the specification's rules, ring size included."""
     rng = random.Random(57)
+    gains_rng = random.Random(58)
     env = Env(dut)
     await env.start()
     checker = CommitChecker(env)
@@ -945,6 +1174,20 @@ async def test_commit_random(dut):
         env.ingress.draining[channel] = int(rng.random() < 0.1)
         if rng.random() < 0.15:
             env.ingress.free = rng.randrange(48)
+        # An automatic-mode commit with gains outside the stable region goes first now and
+        # then, from its own generator, so the commits above keep their sequence
+        if s.enable and gains_rng.random() < 0.15:
+            unstable = s.copy()
+            unstable.words[CONFIG] |= 2
+            if gains_rng.random() < 0.5:
+                ki, kp = 0, gains_rng.getrandbits(16)
+            else:
+                ki = gains_rng.randint(3, 65535)
+                kp = gains_rng.randint((131073 - ki) // 2, 65535)
+            unstable.words[TRACK_GAINS] = kp | (ki << 16)
+            await checker.program(channel, unstable)
+            await checker.commit(channel)
+            await checker.program(channel, s)
         await checker.commit(channel)
         for other in range(NUM_CHANNELS):
             if env.ingress.pending[other] is not None and rng.random() < 0.5:
@@ -956,8 +1199,8 @@ async def test_commit_random(dut):
             total = sum(env.ingress.effective_rate(c) for c in range(NUM_CHANNELS))
             assert await env.read_ok(TOTAL_RATE) == total
     dut._log.info("reasons seen: %s", checker.reasons)
-    for reason in (REASON_NONE, REASON_RANGE, REASON_RATE, REASON_MEMORY, REASON_PENDING,
-                   REASON_DRAINING):
+    for reason in (REASON_NONE, REASON_RANGE, REASON_GAINS, REASON_RATE, REASON_MEMORY,
+                   REASON_PENDING, REASON_DRAINING):
         assert checker.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
 
 

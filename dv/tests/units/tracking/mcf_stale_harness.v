@@ -49,6 +49,8 @@ module mcf_stale_harness #(
     input wire [                `MCF_CHANNEL_W-1:0] apply_channel,
     input wire [NUM_CHANNELS*`MCF_GENERATION_W-1:0] channel_generation,
     input wire [     NUM_CHANNELS*`MCF_EPOCH_W-1:0] channel_epoch,
+    input wire                                      disable_valid,
+    input wire [                `MCF_CHANNEL_W-1:0] disable_channel,
 
     input wire                        acquired_valid,
     input wire [  `MCF_CHANNEL_W-1:0] acquired_channel,
@@ -168,6 +170,9 @@ module mcf_stale_harness #(
       .tracking_config         (tracking_config),
       .channel_generation      (channel_generation),
       .channel_epoch           (channel_epoch),
+      .disable_valid           (disable_valid),
+      .disable_channel         (disable_channel),
+      .channel_disabling       (),
       .oldest_stale_generation (oldest_stale_generation),
       .oldest_stale_epoch      (oldest_stale_epoch),
       .decision_valid          (decision_valid),
