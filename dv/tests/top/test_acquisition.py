@@ -16,11 +16,15 @@ from env import (
     EVENT_ACQ_DONE,
     EVENT_ACQ_FAILED,
     EVENT_COMMIT_ACCEPTED,
+    EVENT_COMMIT_REJECTED,
+    EVENT_LOCK_LOST,
+    EVENT_LOCKED,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     REG_PERF_BUSY,
     STATUS_CHECKING,
     STATUS_DRAINING,
+    STATUS_ENABLED,
     STATUS_PENDING,
     ChannelSetup,
     TopEnv,
@@ -1440,28 +1444,205 @@ async def abort_near_end(dut):
     await bench.finish()
 
 
-# A write-back in the cycle of a disable's acceptance or in the cycle after it still goes
-# through, where the specification has the disable abort the attempt from its acceptance on
-# (see the known issues)
-@cocotb.test(expect_fail=True, **watchdog(1_000_000))
-async def disable_at_write_back(dut):
-    """Disables of split attempts in every cycle from 12 cycles before to 4 cycles after the
-    calibrated end, with nothing else running, in up to three rounds that stop at the first
-    fault. Attempts end within about 13 cycles of each other here, so some disables land in
-    or just before the cycle of the write-back. A write-back in or after the cycle of the
-    acceptance is a fault."""
-    bench, _ = await aborts_near_end(dut, 191, {"disable": list(range(12, -5, -1)) * 3}, stop_at_fault=True)
+# Disables from four cycles before to four cycles after the write-back
+WRITE_BACK_DISTANCES = list(range(-4, 5))
+# Pilots drawn for an attempt that writes back, and points allowed for the nine distances
+TWIN_DRAWS = 3
+WRITE_BACK_ATTEMPTS = 18
+# Twin and replay each start from an enable, at phase 0, and queue their pilots on the same
+# cycle modulo this. Started any other way, the replay's write-back came up to 3 cycles off the
+# twin's in our runs, and its delta a few LSBs off.
+PILOT_ALIGN = 256
 
-    # Only the known fault may count as the expected failure, so any other ends as an error
-    await bench.check_counters()
-    try:
-        await bench.env.finish()
-    except AssertionError as error:
-        raise RuntimeError(f"unexpected: {error}") from error
-    others = [text for text in bench.faults if not text.endswith("after the abort")]
-    if others:
-        raise RuntimeError(f"unexpected fault: {others[0]}")
-    assert not bench.faults, f"{len(bench.faults)} faults, first: {bench.faults[0]}"
+
+async def restart_channel(sweep, frequency=None):
+    """Disable the channel if needed and enable it host-tuned, with frequency pending if given.
+    The next record is then the first after an enable, which starts at phase 0."""
+    bench = sweep.bench
+    env = sweep.env
+    channel = sweep.channel
+    if (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_ENABLED:
+        await env.disable(channel)
+        bench.acquisition[channel].apply(False, 1)
+    while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_DRAINING:
+        await ClockCycles(env.dut.clk, 32)
+    setup = sweep.base_setup()
+    await env.configure(channel, setup)
+    bench.setups[channel] = setup
+    bench.acquisition[channel].apply(True, 0)
+    if frequency is not None:
+        await env.set_frequency(channel, frequency)
+        bench.frequency[channel] = frequency
+
+
+async def aligned_pilot(sweep, samples, residual):
+    """Arm the channel and queue the pilot on a cycle that is a multiple of PILOT_ALIGN."""
+    bench = sweep.bench
+    await bench.arm(sweep.channel)
+    await wait_cycle(sweep.env.dut, -(-cycle_now() // PILOT_ALIGN) * PILOT_ALIGN)
+    return bench.queue_pilot(sweep.channel, samples, residual)
+
+
+async def written_back_attempt(sweep, frequency):
+    """An undisturbed attempt on a fresh split pilot, derotated at frequency from phase 0.
+    Returns the pilot's samples and residual, the trial, its last beat and the cycle of its
+    write-back, or None if no draw wrote back."""
+    bench = sweep.bench
+    channel = sweep.channel
+    for _ in range(TWIN_DRAWS):
+        residual = near_half(bench.rng(channel))
+        await restart_channel(sweep, frequency)
+        samples = bench.pilot(channel, residual)
+        trial = await aligned_pilot(sweep, samples, residual)
+        last = await wait_last_beat(sweep.env, trial.symbol)
+        await bench.collect(trial, 40000)
+        sighting = sweep.watch.latest.get(channel)
+        if trial.success and sighting is not None and sighting.exact:
+            return samples, residual, trial, last, sweep.watch.cycles(sighting)[0]
+    bench.fault(f"testbench: no attempt of channel {channel} wrote back in {TWIN_DRAWS} draws")
+    return None
+
+
+async def disable_near_write_back(sweep, distance):
+    """Replay the pilot of a twin attempt and disable the channel so that the disable is
+    accepted distance cycles after the cycle in which the twin wrote back. Returns the distance
+    at which it was accepted, or None."""
+    bench = sweep.bench
+    env = sweep.env
+    watch = sweep.watch
+    channel = sweep.channel
+    base = channel_base(channel)
+    state = bench.acquisition[channel]
+    frequency = int(bench.rng(channel).integers(0, 2**32))
+    twin = await written_back_attempt(sweep, frequency)
+    if twin is None:
+        return None
+    samples, residual, twin_trial, twin_last, twin_end = twin
+
+    # Another pilot's write-back, so that RESULT before the replay differs from the twin's
+    spacer = await written_back_attempt(sweep, frequency)
+    if spacer is None:
+        return None
+    if (spacer[2].word, spacer[2].result) == (twin_trial.word, twin_trial.result):
+        bench.fault(f"testbench: RESULT 0/1 {twin_trial.word:#010x}/{twin_trial.result:#010x} of the twin written again")
+
+    # The same pilot at the same word and phase, started the same way, ends after the same span
+    await restart_channel(sweep, frequency)
+    trial = await aligned_pilot(sweep, samples, residual)
+    await wait_applied(env, channel, trial.symbol)
+    await env.write(base + CH_CONFIG, 0)
+    await env.write(base + CH_EVENT, EVENT_COMMIT_ACCEPTED | EVENT_COMMIT_REJECTED)
+    last = await wait_last_beat(env, trial.symbol)
+    if (last - twin_last) % PILOT_ALIGN:
+        bench.fault(f"testbench: last beats of twin and replay {last - twin_last} cycles apart")
+    write_back = last + twin_end - twin_last
+    counts = {index: await env.counter(channel, index) for index in ACQ_COUNTERS}
+    results = await env.results(channel)
+    reason, earliest, latest = await sweep.disable_at(write_back + distance - sweep.accept_delay)
+    landed = latest - write_back
+    tag = f"channel {channel} disable {landed} cycles after the write-back"
+    if earliest != latest:
+        bench.fault(f"testbench: acceptance of the disable between {earliest - write_back} and {landed} "
+                    f"cycles after the write-back")
+        landed = None
+
+    # A disable accepted in or before the cycle of the write-back aborts the attempt
+    written_back = landed is not None and landed > 0
+    if not await env.wait_records(channel, trial.records_before + 1, 20000):
+        bench.fault(f"{tag}: record of the pilot missing")
+    await wait_cycle(env.dut, latest + SWEEP_MARGIN)
+    sighting = await watch.next(channel, ACQ_EVENTS, LATE_EVENT_WAIT, after=last + watch.lag)
+    trial.event = sighting.bits if sighting is not None else 0
+    trial.word, trial.result = await env.results(channel)
+    seen = {index: await env.counter(channel, index) - counts[index] for index in ACQ_COUNTERS}
+    event = await env.read(base + CH_EVENT)
+    env.log.info(f"{tag}: ACQ event {trial.event:#x}, EVENT {event:#x}, ACQ counters "
+                 f"{ {COUNTER_NAMES[index]: value for index, value in seen.items()} }")
+
+    wanted = {index: 0 for index in ACQ_COUNTERS}
+    wanted[mm.ACQ_SUCCESS if written_back else mm.ACQ_ABORTED] = 1
+    if seen != wanted:
+        named = {COUNTER_NAMES[index]: value for index, value in seen.items() if value != wanted[index]}
+        bench.fault(f"{tag}: ACQ counters moved by {named}, expected {COUNTER_NAMES[max(wanted, key=wanted.get)]} alone")
+    if event & (EVENT_COMMIT_ACCEPTED | EVENT_COMMIT_REJECTED) != EVENT_COMMIT_ACCEPTED:
+        bench.fault(f"{tag}: EVENT {event:#x} after the disable, expected COMMIT_ACCEPTED alone of the commit bits")
+    if event & (EVENT_LOCKED | EVENT_LOCK_LOST):
+        bench.fault(f"{tag}: EVENT {event:#x} has a lock bit")
+    if trial.event & EVENT_ACQ_FAILED:
+        bench.fault(f"{tag}: ACQ_FAILED for a pilot whose twin wrote back")
+    if written_back:
+        if sighting is None or not trial.success:
+            bench.fault(f"{tag}: no ACQ_DONE")
+        elif watch.cycles(sighting) != (write_back, write_back):
+            first, final = watch.cycles(sighting)
+            bench.fault(f"testbench: write-back {first - last} to {final - last} cycles after the last beat, "
+                        f"the twin's {twin_end - twin_last}")
+        if (trial.word, trial.result) != (twin_trial.word, twin_trial.result):
+            bench.fault(f"{tag}: RESULT 0/1 {trial.word:#010x}/{trial.result:#010x}, the twin's "
+                        f"{twin_trial.word:#010x}/{twin_trial.result:#010x}")
+    else:
+        if sighting is not None:
+            first, final = watch.cycles(sighting)
+            bench.fault(f"{tag}: written back {first - write_back} cycles after the twin's write-back, after the abort")
+        if (trial.word, trial.result) != results:
+            bench.fault(f"{tag}: RESULT 0/1 changed to {trial.word:#010x}/{trial.result:#010x}")
+
+    # Follow what the block did, so that later points stand on their own
+    if trial.success:
+        await sweep.finish_attempt(trial)
+    model_reason = env.model.commit(channel, ChannelSetup(enable=False).config(), cycle_now())
+    if reason or model_reason:
+        bench.fault(f"{tag}: disable rejected ({reason}, model {model_reason})")
+    state.apply(False, 1)
+    await sweep.expect_state(tag, am.STATE_HOST)
+    current = await env.read(base + CH_NCO_CURRENT)
+    if current != frequency:
+        bench.fault(f"{tag}: NCO_CURRENT {current:#010x} after the disable, the pilot's word {frequency:#010x}")
+
+    # The first record after the enable takes the word still pending, if any
+    await restart_channel(sweep)
+    before = len(env.scoreboard.records[channel])
+    env.source.send_symbol(channel, data_symbol(bench.rng(channel), 256, peak=15000))
+    if not await env.wait_records(channel, before + 1, 20000):
+        bench.fault(f"{tag}: record after the enable missing")
+    expected = (frequency + twin_trial.word) % am.WORD_MODULUS if written_back else frequency
+    current = await env.read(base + CH_NCO_CURRENT)
+    if current != expected:
+        bench.fault(f"{tag}: NCO_CURRENT {current:#010x} after the enable, expected {expected:#010x}")
+    return landed
+
+
+@cocotb.test(**watchdog(1_500_000))
+async def disable_at_write_back(dut):
+    """Disables of a 256-point channel accepted from four cycles before to four cycles after
+    the write-back of a split attempt, with nothing else running. Each point first runs an
+    undisturbed twin attempt, whose write-back cycle comes from irq, and then replays its pilot
+    from the same start, so the replay's write-back falls in the same cycle after its last beat.
+    A disable accepted in or before that cycle must count ACQ_ABORTED alone and leave RESULT and
+    the NCO word as they were, and one accepted later finds the attempt written back."""
+    env = TopEnv(dut, seed=191)
+    bench = AcquisitionBench(env, 191)
+    await env.start()
+    watch = EventWatch(env)
+    watch.start()
+    channel = 0
+    sweep = (await sweep_channels(bench, watch, {channel: "disable"}))[channel]
+    await sweep.measure_lag([channel])
+
+    # Aim at the first distance not yet hit, because the acceptance can move by a cycle
+    missing = list(WRITE_BACK_DISTANCES)
+    landed = []
+    for _ in range(WRITE_BACK_ATTEMPTS):
+        if not missing:
+            break
+        distance = await disable_near_write_back(sweep, missing[0])
+        landed.append(distance)
+        if distance in missing:
+            missing.remove(distance)
+    env.log.info(f"disables accepted at {landed} cycles from the write-back")
+    if missing:
+        bench.fault(f"testbench: no disable accepted at {missing} cycles from the write-back")
+    await bench.finish()
 
 
 # Latency with every other channel acquiring
