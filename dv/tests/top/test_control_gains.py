@@ -81,9 +81,9 @@ def gains_misread():
         "KI = 0 allowed": lambda kp, ki: 2 * kp + ki < GAINS_LIMIT,
         "2 KP + KI = 131,072 allowed": lambda kp, ki: ki != 0 and 2 * kp + ki <= GAINS_LIMIT,
         "2 KP + KI = 131,071 rejected": lambda kp, ki: ki != 0 and 2 * kp + ki < GAINS_LIMIT - 1,
-        "sum kept in 17 bits": lambda kp, ki: ki != 0 and (2 * kp + ki) % GAINS_LIMIT < GAINS_LIMIT - 1,
+        "carry of the sum lost": lambda kp, ki: ki != 0,
         "KP and KI swapped": lambda kp, ki: kp != 0 and 2 * ki + kp < GAINS_LIMIT,
-        "factor 2 left out": lambda kp, ki: ki != 0 and kp + ki < GAINS_LIMIT // 2,
+        "KP + KI below 1": lambda kp, ki: ki != 0 and kp + ki < GAINS_LIMIT // 2,
         "KP = 0 rejected": lambda kp, ki: kp != 0 and stable(kp, ki),
     }
 
