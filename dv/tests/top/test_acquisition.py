@@ -854,6 +854,10 @@ ACQ_EVENTS = EVENT_ACQ_DONE | EVENT_ACQ_FAILED
 ORDER_FREE = 8
 # Margin for irq to follow a read or a clear
 IRQ_SETTLE = 4
+# An EVENT bit is set three cycles after its event and irq rises one cycle later. The watch
+# sees irq rise in that cycle, but the sample source stamps a beat with the edge that takes it,
+# one cycle after the beat's own cycle, so irq rises three stamps after a beat of the event.
+IRQ_LAG = 3
 # Idle beats start this many cycles before a disable's COMMIT write
 BURST_LEAD = 8
 # Cycles to wait for an ACQ event that must not come after an abort
@@ -894,7 +898,7 @@ class EventWatch:
         self.env = env
         self.channels = channels
         self.mask = 0
-        self.lag = 0
+        self.lag = IRQ_LAG
         self.rise = None
         self.rose = Event()
         self.sightings = {channel: [] for channel in range(channels)}
@@ -1071,8 +1075,8 @@ class AbortSweep:
         return reason, earliest, latest
 
     async def measure_lag(self, channels):
-        """Cycles from a disable's acceptance to the rise of irq for its COMMIT_ACCEPTED, which
-        is the watch's lag for every EVENT bit. Runs before any other traffic."""
+        """Checks that irq rises IRQ_LAG cycles after a disable's acceptance for its
+        COMMIT_ACCEPTED, the watch's lag for every EVENT bit. Runs before any other traffic."""
         env = self.env
         bench = self.bench
         channel = self.channel
@@ -1097,11 +1101,10 @@ class AbortSweep:
                 delays.append(latest - (start + 16))
             await self.reenable()
         await self.watch.enable(ACQ_EVENTS)
-        if not lags or len(set(lags)) != 1:
-            bench.fault(f"testbench: irq lags {lags} after a disable's acceptance")
-        self.watch.lag = lags[0] if lags else 0
+        if not lags or any(lag != IRQ_LAG for lag in lags):
+            bench.fault(f"irq rises {lags} cycles after a disable's acceptance, expected {IRQ_LAG}")
         self.accept_delay = max(delays) if delays else 2
-        env.log.info(f"irq rises {self.watch.lag} cycles after a disable's acceptance, which comes "
+        env.log.info(f"irq rises {lags} cycles after a disable's acceptance, which comes "
                      f"{delays} cycles after the COMMIT write starts")
 
     async def calibrate(self):
