@@ -27,6 +27,7 @@ from model import mcf_tracking_model as tm
 from test_tracking import TrackedChannel, default_plan
 from tracking_env import (
     FULL_RATE,
+    IRQ_AFTER_ACCEPTANCE,
     REG_IRQ_ENABLE,
     BusWatch,
     commit_now,
@@ -45,13 +46,13 @@ DECIDED_AFTER = 108
 OFFSETS = (98, 104, 108, 111, 112, 113, 114, 115, 116, 117, 118, 121)
 
 # A disable accepted in cycle A: before for A - T >= 117, stale for A - T <= 109. The
-# acceptance is not visible at the ports. COMMIT_ACCEPTED raises irq IRQ_LAG edges after it,
-# as the enable sweep of the same-cycle commit tests measures, and a disable is timed by the
-# delay from the start of its COMMIT write to irq, measured once on another channel.
+# acceptance is not visible at the ports here. COMMIT_ACCEPTED raises irq IRQ_LAG edges after
+# it, which the enable sweep of the same-cycle commit tests checks, and a disable is timed by
+# the delay from the start of its COMMIT write to irq, measured once on another channel.
 DISABLE_BEFORE = 117
 DISABLE_AFTER = 109
 DISABLE_OFFSETS = (100, 106, 110, 112, 113, 114, 115, 116, 117, 118, 120, 124)
-IRQ_LAG = 4
+IRQ_LAG = IRQ_AFTER_ACCEPTANCE
 
 GAINS = (0x2000, 0x1800)
 MEDIUM_STEP = 0.1

@@ -25,6 +25,7 @@ from model import mcf_tracking_model as tm
 from tracking_env import (
     CH_CREDIT_ADD,
     FULL_RATE,
+    IRQ_AFTER_ACCEPTANCE,
     REG_IRQ_ENABLE,
     REG_RESERVE_TIMEOUT,
     BusWatch,
@@ -528,7 +529,8 @@ async def reset_during_commit_broadcast(dut):
     faults = []
     setup = ChannelSetup(size=0, order=1, rate=FULL_RATE)
 
-    # Calibration: an enable applies at its acceptance, so irq marks it
+    # Calibration: an enable applies at its acceptance, which irq marks IRQ_AFTER_ACCEPTANCE
+    # edges later
     await ClockCycles(dut.clk, 800)
     await env.write(REG_IRQ_ENABLE, tm.EVENT_COMMIT_ACCEPTED)
     await write_shadow(env, channel, setup)
@@ -540,7 +542,7 @@ async def reset_during_commit_broadcast(dut):
     irq = next((e for e in watch.irq_rises if e > base), None)
     if handshake is None or irq is None:
         report(dut, [f"calibration: handshake {handshake}, irq {irq}"])
-    start_to_accept = irq - 1 - base
+    start_to_accept = irq - IRQ_AFTER_ACCEPTANCE - base
 
     for shift in range(-2, 3):
         # Back to a clean block, then the enable with a reset around its acceptance

@@ -36,6 +36,10 @@ CH_CREDIT_ADD = 0x50
 REG_IRQ_ENABLE = 0x000C
 REG_RESERVE_TIMEOUT = 0x001C
 FULL_RATE = 16384
+# A commit accepted in cycle A sets COMMIT_ACCEPTED in A + 3 and irq rises in A + 4. The bus
+# watch stamps a beat and irq alike with the edge after their cycle, so a beat in cycle A is
+# stamped this many edges before the rise of irq.
+IRQ_AFTER_ACCEPTANCE = 4
 
 
 def rate_code(msps):
@@ -612,6 +616,9 @@ async def commit_mark_sweep(dut, seed, channel, mark_type, offsets=range(-6, 4))
     enable_boundary = next((r for r, e in seen if e), None)
     if enable_boundary is None or any(e != (r >= enable_boundary) for r, e in seen):
         faults.append(f"enable sweep (beat edge minus irq edge, enabled): {seen}")
+    elif enable_boundary != -IRQ_AFTER_ACCEPTANCE:
+        faults.append(f"enable: first beat to see the channel enabled is {enable_boundary} edges from irq, "
+                      f"expected {-IRQ_AFTER_ACCEPTANCE}")
     dut._log.info(f"enable: first beat to see the channel enabled is {enable_boundary} edges from irq ({seen})")
 
     # Calibration with no mark nearby, then a mark to apply it
