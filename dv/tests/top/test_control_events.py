@@ -55,6 +55,9 @@ RESULT_DELAY = 2
 # Trials of one kind stop once every rule has been read on both sides of its edge
 MAX_TRIALS = 14
 MIN_TRIALS = 3
+# Where the delay from the reference to X varies, X has kept one phase of a four-cycle frame in
+# our runs, so reads are aimed at the next cycle of that phase
+FRAME = 4
 IRQ_TIMEOUT = 20000
 BEYOND_HALF_STEP = 0.8
 
@@ -125,7 +128,7 @@ async def to_cycle(dut, cycle):
 
 class TimedHost:
     """Host accesses with their cycles: a read gives its sample cycle and a write the cycle
-    from which its value holds. One access of each kind at a time."""
+    from which its value holds. Reads overlap only within read_many."""
 
     def __init__(self, env, times):
         self.env = env
@@ -152,22 +155,36 @@ class TimedHost:
         self.latency = sample - issued
         return value, sample
 
-    async def read_at(self, address, sample):
-        """Read so that the sample cycle lands on sample, as far as the last read's latency tells."""
-        if self.latency is not None:
-            await to_cycle(self.dut, sample - self.latency)
-        return await self.read(address)
-
     async def write(self, address, value):
         count = len(self.times.writes)
         await self.env.write(address, value)
         return await self._response(self.times.writes, count)
 
+    async def read_many(self, plan):
+        """Reads of (address, sample) in order, each started when it would sample on time, so
+        that a read may start before the one ahead of it has returned. Returns (address, sample,
+        value) as seen."""
+        count = len(self.times.reads)
+        tasks = []
+        for address, sample in plan:
+            if sample - self.latency < cycle_now():
+                continue
+            await to_cycle(self.dut, sample - self.latency)
+            tasks.append((address, cocotb.start_soon(self.env.read(address))))
+        seen = []
+        for index, (address, task) in enumerate(tasks):
+            value = await task
+            rise, data = await self._response(self.times.reads, count + index)
+            if data != value:
+                raise AssertionError(f"testbench: read of {address:#06x} gave {value:#x}, the port {data:#x}")
+            seen.append((address, rise - SAMPLE_LEAD, value))
+        return seen
+
     async def measure(self):
-        """Latency from a call to the sample cycle, and the spacing of back-to-back reads."""
-        _, first = await self.read(REG_IRQ_ENABLE)
-        _, second = await self.read(REG_IRQ_ENABLE)
-        self.period = second - first
+        """Latency from a call to the sample cycle, and the spacing of reads that overlap."""
+        await self.read(REG_IRQ_ENABLE)
+        seen = await self.read_many([(REG_IRQ_ENABLE, cycle_now() + 8), (REG_IRQ_ENABLE, cycle_now() + 8)])
+        self.period = seen[1][1] - seen[0][1]
 
 
 @dataclass
@@ -206,8 +223,18 @@ class Kind:
     rules: list
     settle: object = None
     covered: set = field(default_factory=set)
-    delay: int = None
+    history: list = field(default_factory=list)
     trials: int = 0
+
+    def predict(self, reference):
+        """X from the earlier trials' (reference, X), or None before the first."""
+        if not self.history:
+            return None
+        delays = sorted(x - r for r, x in self.history)
+        phases = {x % FRAME for _, x in self.history}
+        if len(set(delays)) == 1 or len(phases) != 1:
+            return reference + delays[len(delays) // 2]
+        return reference + delays[0] + (phases.pop() - reference - delays[0]) % FRAME
 
     def points(self):
         return {(rule.name, offset) for rule in self.rules for offset in rule.points()}
@@ -237,12 +264,12 @@ class EventChecker:
         self.env.log.error(text)
 
     def targets(self, kind, reference):
-        """Reads of the offsets not yet seen, at the cycles the last trial predicts, as many as
-        the read spacing allows."""
+        """Reads of the offsets not yet seen, at the cycles the earlier trials predict, as many
+        as the read spacing allows."""
         rules = {rule.name: rule for rule in kind.rules}
         chosen = []
         for name, offset in kind.missing():
-            sample = reference + kind.delay + offset
+            sample = kind.predict(reference) + offset
             address = rules[name].address
             if any(address == a and sample == s for a, s in chosen):
                 continue
@@ -271,18 +298,14 @@ class EventChecker:
         # Aimed reads once a trial has given the delay, else EVENT polled until it shows the bit
         reference, floor = await trigger()
         reads = []
-        if kind.delay is None or not enable:
+        if not kind.history or not enable:
             while True:
                 value, sample = await host.read(event)
                 reads.append((event, sample, value))
                 if value & kind.bit or cycle_now() - reference > IRQ_TIMEOUT:
                     break
         else:
-            for address, sample in self.targets(kind, reference):
-                if sample - host.latency < cycle_now():
-                    continue
-                value, seen = await host.read_at(address, sample)
-                reads.append((address, seen, value))
+            reads += await host.read_many(self.targets(kind, reference))
 
         # X from irq, or from the EVENT reads where the bit is disabled
         rise = None
@@ -328,7 +351,8 @@ class EventChecker:
                 if expected is not None and expected != set_cycle:
                     self.fault(f"{label}: bit set in cycle {set_cycle}, {set_cycle - expected:+d} from the rule")
             if enable:
-                kind.delay = set_cycle - reference
+                kind.history.append((reference, set_cycle))
+                self.env.log.info(f"{label}: X {set_cycle - reference} cycles after the reference")
         await self.release(kind, label, enable, rise)
         return True
 
@@ -392,8 +416,7 @@ class EventChecker:
             self.fault(f"{kind.name}: after {kind.trials} trials no read in " +
                        ", ".join(f"X {offset:+d} of {name}" for name, offset in missing))
         else:
-            self.env.log.info(f"{kind.name}: every edge read on both sides in {kind.trials} trials, "
-                              f"bit set {kind.delay} cycles after the reference")
+            self.env.log.info(f"{kind.name}: every edge read on both sides in {kind.trials} trials")
 
 
 # Rules shared by the kinds
