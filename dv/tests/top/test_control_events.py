@@ -357,6 +357,13 @@ class EventChecker:
         return True
 
     def check_reads(self, kind, label, reads, set_cycle, floor, enable):
+        faults = len(self.faults)
+        self.check_each(kind, label, reads, set_cycle, floor, enable)
+        if len(self.faults) > faults:
+            self.env.log.info(f"{label}: reads as (address, X offset, value): " +
+                              ", ".join(f"({a:#06x}, {s - set_cycle:+d}, {v:#x})" for a, s, v in reads))
+
+    def check_each(self, kind, label, reads, set_cycle, floor, enable):
         for address, sample, value in reads:
             if sample < floor:
                 continue
@@ -498,6 +505,16 @@ def report(env, checker, extra=()):
     for text in faults[:40]:
         env.log.error(text)
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+def changed_to(values):
+    """Holds for the new value of a register whose (old, new) values are in values, and cannot
+    tell where they are equal."""
+    def holds(value):
+        if values[0] == values[1]:
+            return None
+        return value == values[1]
+    return holds
 
 
 async def read_counter(host, channel, index):
@@ -644,7 +661,8 @@ async def acquisition_events(dut):
     neighbours high) on an acquiring channel. Then a channel that acquires, locks on one tracking
     symbol and loses lock on a step beyond half a spacing, over and over: ACQ_DONE against STATE
     (tracking from B + 1), RESULT 0 (from B + 2) and ACQ_SUCCESS, LOCKED against STATE (locked
-    from D + 1), LOCK_LOST against STATE (acquiring from D + 1) and LOCK_LOSS."""
+    from D + 1), LOCK_LOST against STATE (acquiring from D + 1) and LOCK_LOSS. RESULT 1 has a
+    test of its own."""
     env, times, host, checker = await start_env(dut, 203, quiet=False)
     rng = np.random.default_rng(203)
 
@@ -692,20 +710,15 @@ async def acquisition_events(dut):
     env.scoreboard.set_mode(0, "order")
     await env.load_credit(0, 8)
     base = channel_base(0)
-    results = {"old": 0, "new": 0}
-
-    def new_result(value):
-        if results["old"] == results["new"]:
-            return None
-        return value == results["new"]
+    results = [0, 0]
 
     async def settle():
-        results["new"] = (await host.read(base + CH_RESULT))[0]
+        results[1] = (await host.read(base + CH_RESULT))[0]
 
     done = Kind("ACQ_DONE", EVENT_ACQ_DONE, 0, event_rules(0, EVENT_ACQ_DONE) + [
         Rule("STATE", base + CH_STATUS, lambda value: state_of(value) == tm.STATE_TRACKING,
              STATE_DELAY - EVENT_DELAY),
-        Rule("RESULT 0", base + CH_RESULT, new_result, RESULT_DELAY - EVENT_DELAY),
+        Rule("RESULT 0", base + CH_RESULT, changed_to(results), RESULT_DELAY - EVENT_DELAY),
         counter_rule(0, mm.ACQ_SUCCESS, before),
     ], settle=settle)
     locked = Kind("LOCKED", EVENT_LOCKED, 0, event_rules(0, EVENT_LOCKED) + [
@@ -720,7 +733,7 @@ async def acquisition_events(dut):
 
     async def pilot():
         before[0] = await read_counter(host, 0, mm.ACQ_SUCCESS)
-        results["old"] = (await host.read(base + CH_RESULT))[0]
+        results[0] = (await host.read(base + CH_RESULT))[0]
         symbol = tracked.send(mm.TYPE_ACQUISITION)
         return await last_beat(dut, symbol), symbol.start_cycle
 
@@ -748,6 +761,52 @@ async def acquisition_events(dut):
             break
     for kind in kinds:
         checker.coverage(kind)
+    extra = list(tracked.faults)
+    try:
+        await env.finish(check_counters=False)
+    except AssertionError as error:
+        extra.append(str(error))
+    report(env, checker, extra)
+
+
+# RESULT 1 shows a write-back from B + 1, one cycle before RESULT 0, where the specification
+# gives B + 2 for both (see the known issues)
+@cocotb.test(expect_fail=True, **watchdog(1_000_000))
+async def result_one_at_write_back(dut):
+    """RESULT 1 against ACQ_DONE: the written value from B + 2. The channel is disabled and
+    enabled again after each write-back, and its offset moves between 1.3 and 2.1 spacings, so
+    that every write-back changes RESULT 1."""
+    env, times, host, checker = await start_env(dut, 204, quiet=False)
+    rng = np.random.default_rng(204)
+    plan = default_plan(rng, rate=FULL_RATE, prefix=16)
+    tracked = TrackedChannel(env, 0, plan, rng)
+    await env.configure(0, plan.setup())
+    env.scoreboard.set_mode(0, "order")
+    await env.load_credit(0, 8)
+    address = channel_base(0) + CH_RESULT + 4
+    results = [0, 0]
+    offsets = [1.3, 2.1]
+
+    async def settle():
+        results[1] = (await host.read(address))[0]
+
+    kind = Kind("ACQ_DONE, RESULT 1", EVENT_ACQ_DONE, 0, event_rules(0, EVENT_ACQ_DONE) + [
+        Rule("RESULT 1", address, changed_to(results), RESULT_DELAY - EVENT_DELAY),
+    ], settle=settle)
+
+    async def pilot():
+        results[0] = (await host.read(address))[0]
+        tracked.set_offset(offsets[kind.trials % 2])
+        symbol = tracked.send(mm.TYPE_ACQUISITION)
+        return await last_beat(dut, symbol), symbol.start_cycle
+
+    while kind.trials < MAX_TRIALS and not kind.complete():
+        if not await checker.run(kind, pilot, enable=kind.trials != 1):
+            break
+        await env.disable(0)
+        await env.configure(0, plan.setup())
+        env.scoreboard.set_mode(0, "order")
+    checker.coverage(kind)
     extra = list(tracked.faults)
     try:
         await env.finish(check_counters=False)
