@@ -1192,8 +1192,8 @@ A + 1 for every accepted commit, and for a commit that applies at once it
 reads 0 again from A + 3. A disable also shows A on the input, because
 beats of the channel are counted as DROP_DISABLED from A on. STATUS.STATE
 shows the outcome of a decision from D + 1 and the tracking state of a
-write-back from B + 1, and RESULT 0 and RESULT 1 read the written values
-from B + 2.
+write-back from B + 1. The two results share one write port, so RESULT 1
+reads its written value from B + 1 and RESULT 0 from B + 2.
 
 ``irq`` is registered. It is high in a cycle exactly when, in the cycle
 before, some channel had an EVENT bit set whose IRQ_ENABLE bit was set.

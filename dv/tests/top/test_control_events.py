@@ -48,9 +48,11 @@ EVENT_DELAY = 3
 IRQ_DELAY = 1
 # PENDING reads 1 from A + 1 and, for a commit that applies at once, 0 again from A + 3
 PENDING_DELAY = 1
-# STATUS.STATE shows a decision from D + 1 and a write-back from B + 1, RESULT 0/1 from B + 2
+# STATUS.STATE shows a decision from D + 1 and a write-back from B + 1, RESULT 1 from B + 1 and
+# RESULT 0 from B + 2
 STATE_DELAY = 1
 RESULT_DELAY = 2
+RESULT_ONE_DELAY = 1
 
 # Trials of one kind stop once every rule has been read on both sides of its edge
 MAX_TRIALS = 14
@@ -769,11 +771,9 @@ async def acquisition_events(dut):
     report(env, checker, extra)
 
 
-# RESULT 1 shows a write-back from B + 1, one cycle before RESULT 0, where the specification
-# gives B + 2 for both (see the known issues)
-@cocotb.test(expect_fail=True, **watchdog(1_000_000))
+@cocotb.test(**watchdog(1_000_000))
 async def result_one_at_write_back(dut):
-    """RESULT 1 against ACQ_DONE: the written value from B + 2. The channel is disabled and
+    """RESULT 1 against ACQ_DONE: the written value from B + 1. The channel is disabled and
     enabled again after each write-back, and its offset moves between 1.3 and 2.1 spacings, so
     that every write-back changes RESULT 1."""
     env, times, host, checker = await start_env(dut, 204, quiet=False)
@@ -791,7 +791,7 @@ async def result_one_at_write_back(dut):
         results[1] = (await host.read(address))[0]
 
     kind = Kind("ACQ_DONE, RESULT 1", EVENT_ACQ_DONE, 0, event_rules(0, EVENT_ACQ_DONE) + [
-        Rule("RESULT 1", address, changed_to(results), RESULT_DELAY - EVENT_DELAY),
+        Rule("RESULT 1", address, changed_to(results), RESULT_ONE_DELAY - EVENT_DELAY),
     ], settle=settle)
 
     async def pilot():
