@@ -377,7 +377,11 @@ module mcf_scheduler_props #(
 
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = $clog2(CANDIDATES);
-  localparam IDLE_BOUND = LEVELS + 8;
+
+  // The feed leaves the feeder's line LATENCY cycles after the read, one
+  // cycle was part of the bound before the input memory was pipelined
+  localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
+  localparam IDLE_BOUND = LEVELS + 8 + (LATENCY - 1);
 
   logic [               23:0] time_now;
   logic [   NUM_CHANNELS-1:0] queue_full;
@@ -663,7 +667,11 @@ module mcf_scheduler_wait_props #(
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = $clog2(CANDIDATES);
   localparam SETTLE = LEVELS + 3;
-  localparam IDLE_BOUND = LEVELS + 8;
+
+  // The feed leaves the feeder's line LATENCY cycles after the read, one
+  // cycle was part of the bound before the input memory was pipelined
+  localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
+  localparam IDLE_BOUND = LEVELS + 8 + (LATENCY - 1);
 
   // Each analysis candidate that an abort withdraws can cost one more tree pass
   localparam ABORT_IDLE_BOUND = IDLE_BOUND + NUM_RETENTION * (LEVELS + 1);
@@ -825,27 +833,74 @@ module mcf_scheduler_wait_props #(
     end
   end
 
-  // Invariants that make the two proofs inductive
+  // Invariants that make the two proofs inductive. The ghost stages copy the
+  // feeder's step, last step and size into a line as long as its feed line,
+  // so stage k describes the word that entered the feed line k cycles ago.
   wire        feeder_active = u_scheduler.u_feeder.active_reg;
   wire [ 9:0] feeder_step = u_scheduler.u_feeder.step_reg;
   wire [ 9:0] feeder_last_step = u_scheduler.u_feeder.last_step_reg;
   wire [ 1:0] feeder_size = u_scheduler.u_feeder.job_reg[`MCF_JOB_SIZE];
   wire [10:0] feeder_half = 11'(MIN_HALF_WORDS) << feeder_size;
 
+  logic [LATENCY:1]       stage_active;
+  logic [LATENCY:1][ 9:0] stage_step;
+  logic [LATENCY:1][ 9:0] stage_last;
+  logic [LATENCY:1][ 1:0] stage_size;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_active <= '0;
+    end else begin
+      stage_active <= {stage_active[LATENCY-1:1], feeder_active};
+    end
+    stage_step <= {stage_step[LATENCY-1:1], feeder_step};
+    stage_last <= {stage_last[LATENCY-1:1], feeder_last_step};
+    stage_size <= {stage_size[LATENCY-1:1], feeder_size};
+  end
+
+  // Stage 0 is the feeder itself
+  wire [LATENCY:0]       ghost_active = {stage_active, feeder_active};
+  wire [LATENCY:0][ 9:0] ghost_step = {stage_step, feeder_step};
+  wire [LATENCY:0][ 9:0] ghost_last = {stage_last, feeder_last_step};
+  wire [LATENCY:0][ 1:0] ghost_size = {stage_size, feeder_size};
+  wire [LATENCY:1]       line_valid = u_scheduler.u_feeder.line_valid_reg;
+  wire [LATENCY:1]       line_first = u_scheduler.u_feeder.line_first_reg;
+  wire [LATENCY:1]       line_last = u_scheduler.u_feeder.line_last_reg;
+
   always @(*) begin
     if (started && rst_n && (CHECK_FEED || CHECK_WAIT)) begin
       assert (u_scheduler.settle_reg <= SETTLE);
 
-      // The feeder's step is one word ahead of the feed
-      if (feeder_active) begin
-        assert (feeder_step <= feeder_last_step);
-        assert (feeder_last_step == 10'(feeder_half - 1'b1));
+      // Each stage holds a word of a job, and two neighbouring stages hold
+      // neighbouring words of one job unless a job ends between them
+      for (int stage = 0; stage <= LATENCY; stage++) begin
+        if (ghost_active[stage]) begin
+          assert (ghost_step[stage] <= ghost_last[stage]);
+          assert (ghost_last[stage] == 10'((11'(MIN_HALF_WORDS) << ghost_size[stage]) - 1'b1));
+        end
       end
-      if (feeder_active && (feeder_step != 10'd0)) begin
-        assert (feed_valid && !feed_last && (feed_count == 11'(feeder_step - 1'b1)));
-        assert (feed_size == feeder_size);
+      for (int stage = 1; stage <= LATENCY; stage++) begin
+        if (ghost_active[stage] && (ghost_step[stage] != ghost_last[stage])) begin
+          assert (ghost_active[stage-1] && (ghost_step[stage-1] == ghost_step[stage] + 1'b1));
+          assert ((ghost_size[stage-1] == ghost_size[stage]) &&
+                  (ghost_last[stage-1] == ghost_last[stage]));
+        end
+        if (ghost_active[stage-1] && (ghost_step[stage-1] != 10'd0)) begin
+          assert (ghost_active[stage] && (ghost_step[stage] == ghost_step[stage-1] - 1'b1));
+          assert ((ghost_size[stage] == ghost_size[stage-1]) &&
+                  (ghost_last[stage] == ghost_last[stage-1]));
+        end
+        assert (line_valid[stage] == ghost_active[stage]);
+        assert (line_first[stage] == (ghost_active[stage] && (ghost_step[stage] == 10'd0)));
+        assert (line_last[stage] == (ghost_active[stage] &&
+                                     (ghost_step[stage] == ghost_last[stage])));
       end
-      if ((!feeder_active || (feeder_step == 10'd0)) && feed_valid) assert (feed_last);
+
+      // The feed is the last stage, and its count is that stage's step
+      if (feed_valid) begin
+        assert (feed_count == 11'(ghost_step[LATENCY]));
+        assert (feed_size == ghost_size[LATENCY]);
+      end
       assert (feeding == (feed_count != 11'd0));
       if (feed_valid) assert (feed_first == (feed_count == 11'd0));
       if (!feed_valid) assert (feed_count == 11'd0);

@@ -210,4 +210,7 @@
 `define MCF_TRK_INDEX_W 4
 `define MCF_CREDIT_ADD_W 9
 
+// Input memory read latency, from the read at the port to its data, in cycles
+`define MCF_INPUT_MEMORY_LATENCY 6
+
 `endif

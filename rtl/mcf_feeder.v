@@ -5,7 +5,9 @@
 // half, so the first radix-2 stage sees x[n] and x[n+N/2] together. Record
 // words come from the channel's ring, following a copy of the granule chain,
 // and analysis words come from a retention buffer. A new job can be loaded
-// in the cycle of the last step, so back-to-back jobs leave no gap.
+// in the cycle of the last step, so back-to-back jobs leave no gap. Each word
+// leaves through a line as long as the input memory's read latency, and
+// retention words wait in it for the memory's slower reads.
 module mcf_feeder #(
     parameter INPUT_WORDS    = 40960,
     parameter MIN_HALF_WORDS = 128,
@@ -63,6 +65,9 @@ module mcf_feeder #(
   localparam STEP_W = 10;
   localparam GRANULES = INPUT_WORDS / `MCF_GRANULE_WORDS;
   localparam CHAIN_ADDRESS_W = (GRANULES <= 2) ? 1 : $clog2(GRANULES);
+  localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
+  localparam FEED_W = `MCF_FEED_W;
+  localparam INDEX_W = `MCF_WORD_INDEX_W;
 
   reg active_reg;
   reg [STEP_W-1:0] step_reg;
@@ -76,12 +81,13 @@ module mcf_feeder #(
   reg second_cross_reg;
   reg [3:0] granules_reg;
 
-  reg out_valid_reg;
-  reg out_first_reg;
-  reg out_last_reg;
-  reg out_analysis_reg;
-  reg [`MCF_WORD_INDEX_W-1:0] out_index_reg;
-  reg [`MCF_JOB_W-1:0] out_job_reg;
+  reg [LATENCY:1] line_valid_reg;
+  reg [LATENCY:1] line_first_reg;
+  reg [LATENCY:1] line_last_reg;
+  reg [LATENCY:1] line_analysis_reg;
+  reg [INDEX_W-1:0] line_index_reg[1:LATENCY];
+  reg [FEED_W-1:0] line_retention_reg[2:LATENCY];
+  reg [`MCF_JOB_W-1:0] feed_job_reg;
   reg release_valid_reg;
   reg [`MCF_CHANNEL_W-1:0] release_channel_reg;
   reg release_slot_reg;
@@ -180,27 +186,47 @@ module mcf_feeder #(
   assign retention_read_buffer  = job_reg[`MCF_JOB_BUFFER];
   assign retention_read_address = {1'b0, word_index};
 
-  // Output stage, aligned with the one-cycle read latency
+  // Feed line, as long as the input memory's read latency
+  integer stage;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg     <= 1'b0;
-      out_first_reg     <= 1'b0;
-      out_last_reg      <= 1'b0;
+      line_valid_reg    <= {LATENCY{1'b0}};
+      line_first_reg    <= {LATENCY{1'b0}};
+      line_last_reg     <= {LATENCY{1'b0}};
       release_valid_reg <= 1'b0;
     end else begin
-      out_valid_reg     <= active_reg;
-      out_first_reg     <= active_reg && (step_reg == {STEP_W{1'b0}});
-      out_last_reg      <= active_reg && last_step;
+      line_valid_reg <= {line_valid_reg[LATENCY-1:1], active_reg};
+      line_first_reg <= {line_first_reg[LATENCY-1:1], active_reg && (step_reg == {STEP_W{1'b0}})};
+      line_last_reg <= {line_last_reg[LATENCY-1:1], active_reg && last_step};
       release_valid_reg <= active_reg && last_step && !analysis_kind;
     end
   end
 
   always @(posedge clk) begin
-    out_index_reg    <= {1'b0, word_index};
-    out_analysis_reg <= analysis_kind;
-    if (active_reg && (step_reg == {STEP_W{1'b0}})) begin
-      out_job_reg <= job_reg;
+    line_analysis_reg     <= {line_analysis_reg[LATENCY-1:1], analysis_kind};
+    line_index_reg[1]     <= {1'b0, word_index};
+    line_retention_reg[2] <= retention_read_data[FEED_W-1:0];
+    for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
+      line_index_reg[stage] <= line_index_reg[stage-1];
     end
+    for (stage = 3; stage <= LATENCY; stage = stage + 1) begin
+      line_retention_reg[stage] <= line_retention_reg[stage-1];
+    end
+  end
+
+  // The job is taken as its first word enters the last stage. job_reg still
+  // holds it then, because no job is shorter than the line.
+  always @(posedge clk) begin
+    if (line_first_reg[LATENCY-1]) begin
+      feed_job_reg <= job_reg;
+    end
+  end
+
+  // Granules read out, released as the last read is issued. The memory's
+  // write and read paths are equally deep, so a later write to a released
+  // granule reaches the macros after this job's last read.
+  always @(posedge clk) begin
     if (active_reg && last_step) begin
       release_channel_reg  <= job_reg[`MCF_JOB_CHANNEL];
       release_slot_reg     <= slot_reg;
@@ -209,15 +235,15 @@ module mcf_feeder #(
   end
 
   // Feed outputs
-  assign feed_valid = out_valid_reg;
-  assign feed_first = out_first_reg;
-  assign feed_last = out_last_reg;
-  assign feed_index = out_index_reg;
-  assign feed_job = out_job_reg;
+  assign feed_valid = line_valid_reg[LATENCY];
+  assign feed_first = line_first_reg[LATENCY];
+  assign feed_last = line_last_reg[LATENCY];
+  assign feed_index = line_index_reg[LATENCY];
+  assign feed_job = feed_job_reg;
 
   // Retention words hold the two samples in their low bits
-  assign feed_data = out_analysis_reg ? retention_read_data[`MCF_FEED_W-1:0] :
-      {{(`MCF_FEED_W - `MCF_IN_WORD_W) {1'b0}}, memory_read_data};
+  assign feed_data = line_analysis_reg[LATENCY] ? line_retention_reg[LATENCY] :
+      {{(FEED_W - `MCF_IN_WORD_W) {1'b0}}, memory_read_data};
 
   assign release_valid = release_valid_reg;
   assign release_channel = release_channel_reg;

@@ -8,6 +8,7 @@ rtl/mcf_token_bucket.v
 rtl/mcf_granule_allocator.v
 rtl/mcf_ingress_channel.v
 rtl/mcf_ingress.v
+rtl/mcf_input_memory.v
 rtl/mcf_job_queue.v
 rtl/mcf_edf_tree.v
 rtl/mcf_feeder.v

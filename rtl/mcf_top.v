@@ -363,11 +363,11 @@ module mcf_top #(
       .event_channel        (ingress_event_channel)
   );
 
-  mcf_ram_1r1w #(
-      .WIDTH(`MCF_IN_WORD_W),
-      .DEPTH(INPUT_WORDS)
+  mcf_input_memory #(
+      .INPUT_WORDS(INPUT_WORDS)
   ) u_input_memory (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (memory_write_valid),
       .write_address(memory_write_address[MEMORY_ADDRESS_W-1:0]),
       .write_data   (memory_write_data),

@@ -1,4 +1,6 @@
 // Assertions of the scheduler: ownership, job accounting, bounds and feed
+`include "mcf_defs.vh"
+
 module mcf_scheduler_checker #(
     parameter NUM_CHANNELS   = 16,
     parameter NUM_RETENTION  = 4,
@@ -54,6 +56,9 @@ module mcf_scheduler_checker #(
     input logic [                                9:0] feeder_step,
     input logic [                                9:0] feeder_last_step,
     input logic [                              128:0] feeder_job,
+    input logic [     `MCF_INPUT_MEMORY_LATENCY:1] feeder_line_valid,
+    input logic [     `MCF_INPUT_MEMORY_LATENCY:1] feeder_line_first,
+    input logic [     `MCF_INPUT_MEMORY_LATENCY:1] feeder_line_last,
     input logic [                   NUM_CHANNELS-1:0] head_valid,
     input logic [               NUM_CHANNELS*152-1:0] head_data
 );
@@ -73,14 +78,20 @@ module mcf_scheduler_checker #(
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LOOKAHEAD = 4;
 
-  // FFT idle while a candidate is eligible, in cycles
-  localparam IDLE_BOUND = LEVELS + 8;
+  localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
+
+  // Cycles from an eligible candidate to the feeder's first read when the FFT is idle
+  localparam DISPATCH_BOUND = LEVELS + 8;
+
+  // FFT idle while a candidate is eligible, in cycles. The feed leaves LATENCY
+  // cycles after the feeder's read, of which one is counted in DISPATCH_BOUND.
+  localparam IDLE_BOUND = DISPATCH_BOUND + (LATENCY - 1);
 
   // The same when aborts withdraw analysis candidates, each costing one more tree pass
   localparam ABORT_IDLE_BOUND = IDLE_BOUND + NUM_RETENTION * (LEVELS + 1);
 
-  // Wait of a candidate that holds the strictly earliest deadline
-  localparam BLOCKING_BOUND = 1024 + LOOKAHEAD + IDLE_BOUND;
+  // Wait of a candidate that holds the strictly earliest deadline, up to its dispatch
+  localparam BLOCKING_BOUND = 1024 + LOOKAHEAD + DISPATCH_BOUND;
 
   // Feed job fields
   wire        job_analysis = feed_job[0];
@@ -405,8 +416,26 @@ module mcf_scheduler_checker #(
         "feed index out of half order: %0d count %0d half %0d", feed_index, feed_count, job_half
     );
 
-  // Twins of the feed proof's invariants: the feeder's step runs one word ahead of the feed
+  // Twins of the feed proof's invariants: a ghost line copies the feeder's step,
+  // last step and size, so stage k describes the word that entered the feed line
+  // k cycles ago, and the feed is the last stage
   wire [10:0] feeder_half = 11'(MIN_HALF_WORDS) << feeder_job[12:11];
+
+  logic [LATENCY:1]       ghost_active;
+  logic [LATENCY:1][ 9:0] ghost_step;
+  logic [LATENCY:1][ 9:0] ghost_last;
+  logic [LATENCY:1][ 1:0] ghost_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ghost_active <= '0;
+    end else begin
+      ghost_active <= {ghost_active[LATENCY-1:1], feeder_active};
+    end
+    ghost_step <= {ghost_step[LATENCY-1:1], feeder_step};
+    ghost_last <= {ghost_last[LATENCY-1:1], feeder_last_step};
+    ghost_size <= {ghost_size[LATENCY-1:1], feeder_job[12:11]};
+  end
 
   feeder_step_in_job :
   assert property (@(posedge clk) disable iff (off)
@@ -414,16 +443,30 @@ module mcf_scheduler_checker #(
       feeder_step <= feeder_last_step && feeder_last_step == 10'(feeder_half - 1'b1))
   else $error("feeder step past the job's last step");
 
-  feeder_one_word_ahead :
+  for (genvar stage = 1; stage <= LATENCY; stage++) begin : g_line
+    feed_line_follows_feeder :
+    assert property (@(posedge clk) disable iff (off)
+        feeder_line_valid[stage] == ghost_active[stage] &&
+        feeder_line_first[stage] == (ghost_active[stage] && ghost_step[stage] == '0) &&
+        feeder_line_last[stage] == (ghost_active[stage] && ghost_step[stage] == ghost_last[stage]))
+    else $error("feed line stage %0d out of step with the feeder", stage);
+  end
+
+  feed_count_of_line :
   assert property (@(posedge clk) disable iff (off)
-      feeder_active && feeder_step != '0 |->
-      feed_valid && !feed_last && feed_count == 11'(feeder_step - 1'b1) &&
+      feed_valid |-> feed_count == 11'(ghost_step[LATENCY]) && job_size == ghost_size[LATENCY])
+  else $error("feed count or job out of step with the feed line");
+
+  feeder_ahead_of_feed :
+  assert property (@(posedge clk) disable iff (off)
+      feeder_active && feeder_step >= 10'(LATENCY) |->
+      feed_valid && !feed_last && feed_count == 11'(feeder_step - 10'(LATENCY)) &&
       job_size == feeder_job[12:11])
   else $error("feed out of step with the feeder");
 
   feeder_ends_on_last :
   assert property (@(posedge clk) disable iff (off)
-      feed_valid && (!feeder_active || feeder_step == '0) |-> feed_last)
+      feed_valid && !(ghost_active[LATENCY-1] && ghost_step[LATENCY-1] != '0) |-> feed_last)
   else $error("feed word after the feeder stopped");
 
   feed_count_consistent :
@@ -578,6 +621,9 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .feeder_step          (u_feeder.step_reg),
     .feeder_last_step     (u_feeder.last_step_reg),
     .feeder_job           (u_feeder.job_reg),
+    .feeder_line_valid    (u_feeder.line_valid_reg),
+    .feeder_line_first    (u_feeder.line_first_reg),
+    .feeder_line_last     (u_feeder.line_last_reg),
     .s_axis_credit_tvalid (s_axis_credit_tvalid),
     .s_axis_credit_tdest  (s_axis_credit_tdest),
     .s_axis_credit_tready (s_axis_credit_tready),

@@ -1,5 +1,8 @@
 """Testbench harness of the scheduler unit: stimulus, FFT and readout model, reference EDF."""
 
+import re
+from pathlib import Path
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -10,6 +13,11 @@ TIME_MASK = (1 << 24) - 1
 HOLD_BOUND = 36864
 LATENCY_EXTRA = 2458
 ANALYSIS_SLACK = 65536
+
+# Read latency of the input memory, which the feed follows
+DEFS = Path(__file__).resolve().parents[4] / "rtl" / "mcf_defs.vh"
+INPUT_MEMORY_LATENCY = int(
+    re.search(r"`define MCF_INPUT_MEMORY_LATENCY (\d+)", DEFS.read_text()).group(1))
 
 TYPE_DATA = 0
 TYPE_ACQUISITION = 1

@@ -93,11 +93,11 @@ module tb_scheduler #(
   logic [`MCF_IN_WORD_W-1:0] memory_read_data;
   logic [   `MCF_PAIR_W-1:0] retention_read_data;
 
-  mcf_ram_1r1w #(
-      .WIDTH(`MCF_IN_WORD_W),
-      .DEPTH(INPUT_WORDS)
+  mcf_input_memory #(
+      .INPUT_WORDS(INPUT_WORDS)
   ) u_input_memory (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (memory_write_valid),
       .write_address(memory_write_address),
       .write_data   (memory_write_data),

@@ -5,8 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from scheduler_harness import (HOLD_BOUND, JOB, LATENCY_EXTRA, NUM_CHANNELS, TIME_MASK,
-                               TYPE_ACQUISITION, TYPE_DATA, Harness, assert_back_to_back,
+from scheduler_harness import (HOLD_BOUND, INPUT_MEMORY_LATENCY, JOB, LATENCY_EXTRA,
+                               NUM_CHANNELS, TIME_MASK, TYPE_ACQUISITION, TYPE_DATA, Harness,
+                               assert_back_to_back,
                                edf_model, field, record_order, value)
 
 
@@ -127,7 +128,8 @@ async def test_lookahead(dut):
     await harness.wait_jobs(1)
     latency = harness.jobs[0]["start"] - posted_at
     dut._log.info("idle dispatch latency: %d cycles from descriptor to first feed word", latency)
-    assert latency <= 12
+    # The feed follows the feeder's first read by the input memory's latency
+    assert latency <= 11 + INPUT_MEMORY_LATENCY
 
     now = harness.now()
     count = 1

@@ -10,7 +10,7 @@ HERE = Path(__file__).parent
 
 
 def run(module, seed):
-    cocotb_build.run("scheduler", "tb_scheduler", cocotb_build.filelist("scheduler"), [module],
+    cocotb_build.run("scheduler", "tb_scheduler", cocotb_build.filelist("scheduler", "input_memory"), [module],
                      HERE, extra_sources=[HERE / "tb_scheduler.sv"], seed=seed)
 
 

@@ -1,0 +1,1 @@
+rtl/mcf_input_memory.v
