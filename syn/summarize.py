@@ -25,10 +25,10 @@ lines.append(f"ram macros {sum(line.startswith('macro') for line in macros)}, "
              f"ram arrays in flops {sum(line.startswith('flops') for line in macros)}")
 for match in re.finditer(r"^unit (\S+)\s+slack\s+(\S+)(.*)$", timing, re.M):
     lines.append(f"slack {match.group(1):18s} {match.group(2):>8s} {match.group(3).strip()}")
-rest = re.search(r"^apart from the input memory broadcast.*$", timing, re.M)
-if rest is None:
-    sys.exit("summarize: timing.log has no slack apart from the input memory broadcast")
-lines.append(rest.group(0))
+worst = re.search(r"^wns.*$", timing, re.M)
+if worst is None:
+    sys.exit("summarize: timing.log has no worst negative slack")
+lines.append(worst.group(0))
 summary = "\n".join(lines) + "\n"
 (folder / "summary.txt").write_text(summary, encoding="utf-8")
 print(summary, end="")

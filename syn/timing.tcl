@@ -62,27 +62,3 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -field
     > $synth_dir/worst_paths.txt
 report_tns
 report_wns
-
-# Worst path apart from the input memory's broadcast nets. The feeder's low
-# read address bits and the wrapper's pending write address and data each
-# drive all of the memory's macros, unbuffered until placement, so we time the
-# rest once more with every path through their drivers left out.
-set broadcast {}
-set first_macro {u_input_memory.g_macros.g_row[0].g_column[0].g_128x64.u_macro}
-foreach pin [get_pins -quiet "$first_macro/raddr_in* $first_macro/waddr_in* $first_macro/wdata_in*"] {
-  foreach driver [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
-    lappend broadcast $driver
-  }
-}
-foreach driver [get_pins -quiet -of_objects [get_nets -quiet u_scheduler/memory_read_address*] \
-                    -filter "direction == output"] {
-  lappend broadcast $driver
-}
-if {[llength $broadcast] == 0} {
-  error "the input memory's broadcast nets were not found"
-}
-set_false_path -through $broadcast
-set path [lindex [find_timing_paths -path_delay max] 0]
-puts [format "apart from the input memory broadcast (%d drivers) slack %8.1f  %s -> %s" \
-    [llength $broadcast] [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]

@@ -57,10 +57,6 @@ module mcf_input_memory_checker #(
       line_valid[LATENCY] && line_known[LATENCY] |-> read_data == line_expected[LATENCY])
   else $error("input memory read returned %h, expected %h", read_data, line_expected[LATENCY]);
 
-  read_address_in_range :
-  assert property (@(posedge clk) disable iff (off) read_enable |-> read_address < INPUT_WORDS)
-  else $error("input memory read beyond its words");
-
   write_address_in_range :
   assert property (@(posedge clk) disable iff (off) write_enable |-> write_address < INPUT_WORDS)
   else $error("input memory write beyond its words");

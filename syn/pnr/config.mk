@@ -105,10 +105,12 @@ else ifeq ($(PNR_UNIT),reorder)
   export DESIGN_NAME = mcf_reorder
   export CORE_UTILIZATION = 40
 else ifeq ($(PNR_UNIT),input_memory)
-  # The top level's own logic is the input memory and a few gates of wiring
-  export DESIGN_NAME = mcf_ram_1r1w
-  export VERILOG_TOP_PARAMS = WIDTH 64 DEPTH 8192
-  export CORE_UTILIZATION = 30
+  # The whole input memory at full size, 320 macros in 20 groups. With their
+  # halos the macros cover about 149,000 um2, so the core is sized for them
+  # and leaves the placer room for channels between the groups.
+  export DESIGN_NAME = mcf_input_memory
+  export VERILOG_TOP_PARAMS = INPUT_WORDS 40960
+  export CORE_UTILIZATION = 35
 else ifeq ($(PNR_UNIT),track_loop)
   export DESIGN_NAME = mcf_track_loop
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
