@@ -85,30 +85,39 @@ module mcf_input_memory #(
       localparam LEAVES = (GROUPS - FIRST < GROUPS_PER_BRANCH) ? GROUPS - FIRST : GROUPS_PER_BRANCH;
 
       // Branch stage, one copy of the inputs per four groups
-      reg               write_valid_reg;
+      reg write_valid_reg;
       reg [GROUP_W-1:0] write_group_reg;
-      reg [ WORD_W-1:0] write_word_reg;
-      reg [  WIDTH-1:0] write_data_reg;
-      reg               read_valid_reg;
+      reg [WORD_W-1:0] write_word_reg;
+      reg [WIDTH-1:0] write_data_reg;
+      reg read_valid_reg;
       reg [GROUP_W-1:0] read_group_reg;
-      reg [ WORD_W-1:0] read_word_reg;
+      reg [WORD_W-1:0] read_word_reg;
+
+      wire write_here = in_write_valid_reg && ((in_write_group_reg >> BRANCH_SHIFT) == branch);
+      wire read_here = in_read_valid_reg && ((in_read_group_reg >> BRANCH_SHIFT) == branch);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           write_valid_reg <= 1'b0;
           read_valid_reg  <= 1'b0;
         end else begin
-          write_valid_reg <= in_write_valid_reg && ((in_write_group_reg >> BRANCH_SHIFT) == branch);
-          read_valid_reg <= in_read_valid_reg && ((in_read_group_reg >> BRANCH_SHIFT) == branch);
+          write_valid_reg <= write_here;
+          read_valid_reg  <= read_here;
         end
       end
 
+      // Copies load only for their own branch. Copies with the same input
+      // would otherwise be merged by synthesis into one register again.
       always @(posedge clk) begin
-        write_group_reg <= in_write_group_reg;
-        write_word_reg  <= in_write_word_reg;
-        write_data_reg  <= in_write_data_reg;
-        read_group_reg  <= in_read_group_reg;
-        read_word_reg   <= in_read_word_reg;
+        if (write_here) begin
+          write_group_reg <= in_write_group_reg;
+          write_word_reg  <= in_write_word_reg;
+          write_data_reg  <= in_write_data_reg;
+        end
+        if (read_here) begin
+          read_group_reg <= in_read_group_reg;
+          read_word_reg  <= in_read_word_reg;
+        end
       end
 
       wire [LEAVES-1:0] data_pick;
@@ -120,29 +129,36 @@ module mcf_input_memory #(
         localparam DEPTH_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
 
         // Group stage, the only registers that drive the group's macros
-        reg               group_write_enable_reg;
-        reg [DEPTH_W-1:0] group_write_address_reg;
-        reg [  WIDTH-1:0] group_write_data_reg;
-        reg               group_read_enable_reg;
-        reg [DEPTH_W-1:0] group_read_address_reg;
-        reg               group_pick_reg;
+        reg                group_write_enable_reg;
+        reg  [DEPTH_W-1:0] group_write_address_reg;
+        reg  [  WIDTH-1:0] group_write_data_reg;
+        reg                group_read_enable_reg;
+        reg  [DEPTH_W-1:0] group_read_address_reg;
+        reg                group_pick_reg;
+
+        wire               write_hit = write_valid_reg && (write_group_reg == GROUP);
+        wire               read_hit = read_valid_reg && (read_group_reg == GROUP);
 
         always @(posedge clk) begin
           if (!rst_n) begin
             group_write_enable_reg <= 1'b0;
             group_read_enable_reg  <= 1'b0;
-            group_pick_reg    <= 1'b0;
+            group_pick_reg         <= 1'b0;
           end else begin
-            group_write_enable_reg <= write_valid_reg && (write_group_reg == GROUP);
-            group_read_enable_reg  <= read_valid_reg && (read_group_reg == GROUP);
-            group_pick_reg    <= group_read_enable_reg;
+            group_write_enable_reg <= write_hit;
+            group_read_enable_reg  <= read_hit;
+            group_pick_reg         <= group_read_enable_reg;
           end
         end
 
         always @(posedge clk) begin
-          group_write_address_reg <= write_word_reg[DEPTH_W-1:0];
-          group_write_data_reg    <= write_data_reg;
-          group_read_address_reg  <= read_word_reg[DEPTH_W-1:0];
+          if (write_hit) begin
+            group_write_address_reg <= write_word_reg[DEPTH_W-1:0];
+            group_write_data_reg    <= write_data_reg;
+          end
+          if (read_hit) begin
+            group_read_address_reg <= read_word_reg[DEPTH_W-1:0];
+          end
         end
 
         mcf_ram_1r1w #(
