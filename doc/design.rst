@@ -82,7 +82,8 @@ Take a 256-point data symbol of channel 3 with a 32-sample prefix.
    store has 128 free words, the job is a candidate. The EDF tree picks it
    ahead of time, so the feeder starts it in the cycle after the previous
    job's last word. The feeder reads word 0 of the first half, then word 64
-   (the middle), then word 1, and so on, following the granule chain.
+   (the middle), then word 1, and so on, following the granule chain. Each
+   word reaches the derotator six cycles after its read.
 4. The derotator turns each word by the channel's NCO and applies the
    normalization shift, 16 cycles later.
 5. The FFT's first stage pairs each first-half word with its second-half
@@ -123,6 +124,82 @@ word, and the granules it took are returned. The feeder releases
 floor((first mod 128 + N/2) / 128) granules of the ring slot when it has read
 a record, which is exactly the granules that record was the last user of.
 
+Input memory
+------------
+
+The input memory holds 40,960 words of two samples in 320 register file
+macros of 128 x 64 bits. Built as one RAM wrapper, it would drive the read
+address, write address and write data of every macro from one register, and
+its read data would come back through a 320-way multiplexer. ``make synth``
+showed -11.8 ns on those nets, and buffering after placement can't carry a
+320-load net across about 90,000 um2 of macros in one cycle. So
+``mcf_input_memory`` cuts the memory into groups of 2,048 words, each one
+``mcf_ram_1r1w`` of 16 macros, and gives every group its own copy of the
+port registers.
+
+Reads and writes pass the same three register stages on their way in:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Copies at full size
+     - Each copy drives
+   * - Input
+     - 1
+     - the 5 branch registers
+   * - Branch
+     - 5, one per four groups
+     - the group registers of its 4 groups
+   * - Group
+     - 20
+     - its group's wrapper, which drives the group's 16 macros
+
+The group stage also decodes its own read and write enables, so no enable
+leaves a group. Each copy loads only when the access is for its own branch
+or group. Copies that load the same value in every cycle are merged back
+into one register by synthesis, and in a first trial of this structure one
+pending data register drove all 320 macros again and the memory missed
+2,034 ps by 2.5 ns. On the way back, each branch picks the word of the group
+that was read into a register, and a branch that was not read holds zero.
+The output register ORs the five branch registers, so it needs no select.
+A read issued in cycle t has its data on ``read_data`` in cycle t + 6
+(``MCF_INPUT_MEMORY_LATENCY`` in ``rtl/mcf_defs.vh``), where the single
+wrapper gave t + 1. The reduced build of 8,192 words has four groups on one
+branch and the same latency, and a memory of up to 2,048 words is one group.
+
+Because both paths are equally deep and the wrapper resolves a read of the
+word it is about to write, the memory keeps the order of the ports: a read
+sees every write issued in an earlier cycle and none issued in its own
+cycle or later. Two hazards depend on that, and both would come back if
+someone changed one path alone:
+
+* *A post ahead of its write.* The ingress posts a symbol's descriptor four
+  cycles after the write of its last word. A write path deeper than the
+  read path would let a feeder read issued after the post still find the
+  old word. In the block the last word is read at least 127 steps into its
+  job, but the memory doesn't rely on that margin.
+* *A granule freed at the read's issue.* The feeder releases a record's
+  granules in the cycle after it issues the record's last read, not when
+  the data returns, and the ingress can write the channel's next symbol
+  into such a granule a few cycles later. A write path shallower than the
+  read path could land that write before the last read reaches the macro,
+  and the record would carry samples of the next symbol. With equal depths
+  the release needs no delay.
+
+A reset clears the enables in the stages, so reads and writes in flight are
+dropped. The macros keep their contents.
+
+The unit testbench in ``dv/tests/units/input_memory`` checks every read
+against a Python dictionary at 40,960, 8,192 and 1,024 words. It drives each
+hazard at its closest spacing: a read in the cycle after a write of the same
+word, and a write in the same cycle as a read and in the cycle after it.
+Against a copy of the memory with the write path one stage deeper,
+``read_after_write`` fails, and with it one stage shallower,
+``write_after_read`` fails. ``mcf_input_memory_checker`` makes the same
+check in every simulation that holds the memory. It keeps a reference copy
+written at the port and compares each read with it six cycles later.
+
 Scheduler
 ---------
 
@@ -145,6 +222,17 @@ writes and record starts of one channel in one cycle are summed into one
 limited update. The retention owner grants, reserves, releases and aborts
 buffers, and it never lets a buffer be freed while a job of it is still in
 the FFT.
+
+The feeder issues one read per cycle. Each word's flags, index and source
+then wait in a line of ``MCF_INPUT_MEMORY_LATENCY`` stages, so the word
+leaves on the feed together with the input memory's data. A retention
+buffer answers in one cycle, and its word waits in the same line. The job
+is copied to ``feed_job`` as its first word enters the last stage. The
+feeder still holds the job then, because no job is shorter than the line.
+The next job is loaded in the cycle of the last read, as before, so jobs
+still follow each other without a gap. From an idle FFT, though, the first
+word now arrives five cycles later, which the idle bounds of the checker
+and the proofs include (see `Formal proofs`_).
 
 Derotator
 ---------
@@ -384,22 +472,33 @@ Checker labels are given without their generate scope.
      - ``feed``, unbounded, and ``scheduler``, 30 cycles
      - ``mcf_scheduler_checker``: ``feed_markers_on_words``,
        ``feed_without_gaps``, ``feed_starts_with_first``, ``feed_length``
-   * - Bounded wait: the FFT idles at most LEVELS + 8 + NUM_RETENTION x
+   * - Bounded wait: the FFT idles at most LEVELS + 13 + NUM_RETENTION x
        (LEVELS + 1) cycles while a job is eligible
      - ``wait``, unbounded
      - ``mcf_scheduler_checker``: ``idle_bounded_over_aborts``
-   * - Bounded wait without aborts: at most LEVELS + 8 idle cycles
-     - ``wait_base``, fails in cycle 39 (known issue)
+   * - Bounded wait without aborts: at most LEVELS + 13 idle cycles
+     - ``wait_base``, WAIT_BASE_RESULT (known issue)
      - ``mcf_scheduler_checker``: ``idle_bounded``
-   * - The feeder's step runs one word ahead of the feed, the commit's
-       settle count stays in range, and a queue with entries holds its head
-       or refills it
+   * - Each stage of the feeder's line holds the word read that many
+       cycles before, the feed count is the step of the last stage, the
+       commit's settle count stays in range, and a queue with entries holds
+       its head or refills it
      - ``feed`` and ``wait``, unbounded (strengthening)
      - ``mcf_scheduler_checker``: ``feeder_step_in_job``,
-       ``feeder_one_word_ahead``, ``feeder_ends_on_last``,
+       ``feed_line_follows_feeder``, ``feed_count_of_line``,
+       ``feeder_ahead_of_feed``, ``feeder_ends_on_last``,
        ``feed_count_consistent``, ``settle_bounded``;
        ``mcf_job_queue_checker``: ``count_matches_reference``,
        ``missing_head_refilled``, ``refill_arrives``
+
+The idle bounds count from the first cycle in which a job is eligible to
+its first feed word. LEVELS + 8 cycles of that lie between the eligible
+candidate and the feeder's first read, and the other
+``MCF_INPUT_MEMORY_LATENCY`` - 1 = 5 are the input memory's read latency
+beyond one cycle, which the feeder's line follows. The bounds were LEVELS +
+8 and LEVELS + 8 + NUM_RETENTION x (LEVELS + 1) while the memory answered in
+one cycle. The blocking bound of the checker ends at the dispatch and keeps
+LEVELS + 8.
 
 The twins check the same conditions at the full sizes, with one
 difference. The harnesses restart their idle count after a CREDIT load of
@@ -439,9 +538,13 @@ these are proved with the rest. The ``ownership`` harness asserts that its
 bookkeeping of jobs in flight matches the buffer states, and the ``queue``
 harness that every queued entry sits in the RAM in order. The RAM order has
 no twin of its own, because the pop checks every entry as it leaves. The
-``feed`` and ``wait`` harness relates the feeder's step to the feed count
-(at step s of a job, s - 1 words have left), bounds the commit's settle
-count by LEVELS + 3, and ties each queue's head to its count and refill.
+``feed`` and ``wait`` harness keeps a ghost copy of the feeder's step, last
+step and job size for every stage of the feeder's line. It asserts that
+each stage's flags match its ghost, that neighbouring stages hold
+neighbouring words of one job unless a job ends between them, and that the
+feed count equals the step of the last stage. It also bounds the commit's
+settle count by LEVELS + 3 and ties each queue's head to its count and
+refill.
 Without these, the induction step starts from states that reset never
 reaches, such as a head register loaded over an empty queue, and fails.
 
@@ -464,9 +567,9 @@ cycles, and the FFT waits that long for the next candidate. A buffer can be
 withdrawn only once in an idle stretch, because an aborted buffer is not
 pending again until it has been freed and granted anew, and a grant needs a
 commit. At the proof's sizes LEVELS = 3, so the bound of ``wait`` is
-11 + 2 x 4 = 19 cycles, and at the full sizes it is 13 + 4 x 6 = 37. A
-violation needs 20 idle cycles in a row, and the induction length of 24 is
-longer than that.
+16 + 2 x 4 = 24 cycles, and at the full sizes it is 18 + 4 x 6 = 42. The
+induction length of 24 was chosen for the earlier bound of 19, and it still
+proves the larger one.
 
 ``wait_base`` checks the plain bound LEVELS + 8 = 11 on the same harness
 without cut points, and finds a 12-cycle wait that ends in cycle 39. In its
@@ -487,14 +590,15 @@ Bounded runs
 The ``scheduler`` task is a bounded model check of 30 cycles from reset
 (abc bmc3) of every property in the table marked ``scheduler``. These are
 checked in every cycle, so the run covers whatever the first 30 cycles can
-reach. At the proof's sizes that is a few jobs of 8 and 16 words, copy
-jobs and at most the first words of an analysis pass, because no analysis
-pass starts before cycle 28. We measured that with a bounded run of the
-``wait_base`` harness that asserts that no analysis pass starts, which is
-not part of ``make formal``. Feeds of 32
-and 64 words and waits behind an analysis pass lie beyond cycle 30, and the
-unbounded ``feed`` and ``wait`` tasks cover them. ``wait_base`` runs for 40
-cycles, which covers its failure in cycle 39.
+reach. At the proof's sizes that is a few jobs of 8 and 16 words and copy
+jobs. While the input memory answered in one cycle, no analysis pass
+started before cycle 28, which we measured with a bounded run of the
+``wait_base`` harness that asserts that no analysis pass starts (not part
+of ``make formal``). The feeder's line now delays every feed word by five
+more cycles, and a pass waits for the feed of its pilot, so passes start
+later still. We have not measured how much later. Feeds of 32 and 64 words and waits behind an analysis pass lie
+beyond cycle 30, and the unbounded ``feed`` and ``wait`` tasks cover them.
+WAIT_BASE_DEPTH
 
 Earlier attempts at an unbounded wait are worth knowing. Without the
 strengthening assertions and cut points, abc pdr did not converge in 12

@@ -393,3 +393,47 @@ microarchitecture of one unit, and its own hazard is listed with it.
        expected failure.
      - ``make formal`` tasks ``wait`` (proof) and ``wait_base`` (expected
        failure).
+
+Input memory at full size
+-------------------------
+
+``make synth`` at full size showed the first case, and splitting the input
+memory into groups behind their own registers brought the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The input memory was one RAM wrapper of 320 register file macros.
+       The feeder's read address and the wrapper's pending write address
+       and data each drove all 320 macros, and the read data came back
+       through a 320-way multiplexer. ``make synth`` gave -11,788.6 ps on
+       these nets, and no buffering after placement carries a 320-load net
+       across about 90,000 um2 of macros in one cycle.
+     - High
+     - ``mcf_input_memory`` has 20 groups of 16 macros, each with its own
+       group registers behind a tree of input and branch registers, and a
+       registered pick per branch with an OR stage for the read data. No
+       register drives more than five registers or one group's macros. The
+       read latency grows from one cycle to ``MCF_INPUT_MEMORY_LATENCY`` =
+       6, which the feeder's line absorbs without a gap between jobs.
+     - The module alone synthesized and timed at full size (``syn/README.rst``,
+       Input memory), ``make synth``, and ``make pnr PNR_UNIT=input_memory``.
+   * - The feeder frees a record's granules when it issues the last read,
+       and the ingress may write the channel's next symbol into them a few
+       cycles later. With a write path shallower than the read path, that
+       write reaches a macro before the last read and the record carries
+       samples of the next symbol. A write path deeper than the read path
+       lets a read issued after a posted descriptor find the old word.
+     - High
+     - Reads and writes pass the same three register stages to the macros,
+       so the memory keeps the order of its ports and the release needs no
+       delay.
+     - ``units/input_memory`` read_after_write and write_after_read, each
+       at its closest spacing at full and reduced size, which fail against
+       a copy with the write path one stage deeper or shallower, and
+       ``mcf_input_memory_checker`` (``read_data_in_port_order``).

@@ -176,6 +176,7 @@ async def reset_in_traffic(dut):
     for address in addresses:
         await bench.step(write=(address, bench.word()), read=bench.rng.choice(addresses))
     await bench.reset(3)
+    before = bench.checked
     first = addresses[-1]
     await bench.step(write=(first, bench.word()), read=addresses[0])
     await bench.step(read=first)
@@ -184,4 +185,4 @@ async def reset_in_traffic(dut):
     for address in addresses:
         await bench.step(read=address)
     await bench.drain()
-    assert bench.checked == 1 + len(addresses)
+    assert bench.checked - before == 1 + len(addresses)
