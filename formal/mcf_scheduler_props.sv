@@ -378,8 +378,8 @@ module mcf_scheduler_props #(
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = $clog2(CANDIDATES);
 
-  // The feed leaves the feeder's line LATENCY cycles after the read, one
-  // cycle was part of the bound before the input memory was pipelined
+  // The feed leaves LATENCY cycles after the feeder's read. One of them was
+  // already in the bound when the input memory answered in one cycle.
   localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
   localparam IDLE_BOUND = LEVELS + 8 + (LATENCY - 1);
 
@@ -668,8 +668,8 @@ module mcf_scheduler_wait_props #(
   localparam LEVELS = $clog2(CANDIDATES);
   localparam SETTLE = LEVELS + 3;
 
-  // The feed leaves the feeder's line LATENCY cycles after the read, one
-  // cycle was part of the bound before the input memory was pipelined
+  // The feed leaves LATENCY cycles after the feeder's read. One of them was
+  // already in the bound when the input memory answered in one cycle.
   localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
   localparam IDLE_BOUND = LEVELS + 8 + (LATENCY - 1);
 
