@@ -3,9 +3,9 @@
 // Input memory: INPUT_WORDS words of two samples in groups of 2,048 words, each
 // group one RAM wrapper of 16 register file macros. Reads and writes pass the
 // same three register stages (input, branch, group), so no register drives
-// more than a few groups or one group's macros, and the read data comes back
-// through a registered pick per branch and a final OR stage. A read and a
-// write are therefore ordered at the macros as they were at the ports.
+// more than five copies or the macros of one group, and the read data comes
+// back through a registered pick per branch and a final OR stage. A read and
+// a write therefore reach the macros in the order they had at the ports.
 module mcf_input_memory #(
     parameter INPUT_WORDS = 40960,
     parameter ADDRESS_W   = (INPUT_WORDS <= 2) ? 1 : $clog2(INPUT_WORDS)
