@@ -231,8 +231,8 @@ is copied to ``feed_job`` as its first word enters the last stage. The
 feeder still holds the job then, because no job is shorter than the line.
 The next job is loaded in the cycle of the last read, as before, so jobs
 still follow each other without a gap. From an idle FFT, though, the first
-word now arrives five cycles later, which the idle bounds of the checker
-and the proofs include (see `Formal proofs`_).
+word now arrives five cycles later (see `Formal proofs`_ for the idle
+bounds).
 
 Derotator
 ---------
@@ -472,11 +472,11 @@ Checker labels are given without their generate scope.
      - ``feed``, unbounded, and ``scheduler``, 30 cycles
      - ``mcf_scheduler_checker``: ``feed_markers_on_words``,
        ``feed_without_gaps``, ``feed_starts_with_first``, ``feed_length``
-   * - Bounded wait: the FFT idles at most LEVELS + 13 + NUM_RETENTION x
+   * - Bounded wait: the FFT idles at most LEVELS + 8 + NUM_RETENTION x
        (LEVELS + 1) cycles while a job is eligible
      - ``wait``, unbounded
      - ``mcf_scheduler_checker``: ``idle_bounded_over_aborts``
-   * - Bounded wait without aborts: at most LEVELS + 13 idle cycles
+   * - Bounded wait without aborts: at most LEVELS + 8 idle cycles
      - ``wait_base``, WAIT_BASE_RESULT (known issue)
      - ``mcf_scheduler_checker``: ``idle_bounded``
    * - Each stage of the feeder's line holds the word read that many
@@ -491,14 +491,12 @@ Checker labels are given without their generate scope.
        ``mcf_job_queue_checker``: ``count_matches_reference``,
        ``missing_head_refilled``, ``refill_arrives``
 
-The idle bounds count from the first cycle in which a job is eligible to
-its first feed word. LEVELS + 8 cycles of that lie between the eligible
-candidate and the feeder's first read, and the other
-``MCF_INPUT_MEMORY_LATENCY`` - 1 = 5 are the input memory's read latency
-beyond one cycle, which the feeder's line follows. The bounds were LEVELS +
-8 and LEVELS + 8 + NUM_RETENTION x (LEVELS + 1) while the memory answered in
-one cycle. The blocking bound of the checker ends at the dispatch and keeps
-LEVELS + 8.
+An idle stretch ends at the commit of the next job, not at its first feed
+word, so the input memory's read latency does not enter the idle bounds.
+It adds a stretch of its own: after the load the feed starts
+``MCF_INPUT_MEMORY_LATENCY`` = 6 cycles later, which counts as idle when
+another job is eligible. That stays below LEVELS + 8, and ``wait`` proves
+the bounds unchanged with the feeder's line in place.
 
 The twins check the same conditions at the full sizes, with one
 difference. The harnesses restart their idle count after a CREDIT load of
@@ -567,19 +565,21 @@ cycles, and the FFT waits that long for the next candidate. A buffer can be
 withdrawn only once in an idle stretch, because an aborted buffer is not
 pending again until it has been freed and granted anew, and a grant needs a
 commit. At the proof's sizes LEVELS = 3, so the bound of ``wait`` is
-16 + 2 x 4 = 24 cycles, and at the full sizes it is 18 + 4 x 6 = 42. The
-induction length of 24 was chosen for the earlier bound of 19, and it still
-proves the larger one.
+11 + 2 x 4 = 19 cycles, and at the full sizes it is 13 + 4 x 6 = 37. A
+violation needs 20 idle cycles in a row, and the induction length of 24 is
+longer than that.
 
 ``wait_base`` checks the plain bound LEVELS + 8 = 11 on the same harness
-without cut points, and finds a 12-cycle wait that ends in cycle 39. In its
-trace, buffer 0 (owned by channel 2) becomes pending in cycle 26 while the
+without cut points. While the input memory answered in one cycle, it found
+a 12-cycle wait that ended in cycle 39. In that trace, buffer 0 (owned by channel 2) becomes pending in cycle 26 while the
 FFT finishes a job, and the tree shows it from cycle 30, but channel 2 was
 disabled in cycle 29. Buffer 1 (channel 1) becomes pending in cycle 30 and
 is shown from cycle 34, but channel 1 got an apply in cycle 33. Only in
 cycle 38 does the tree show an eligible candidate, the head record of
-channel 2, and it is committed after 12 idle cycles (27 to 38). The task is
-marked as an expected failure, so ``make formal`` passes while the failure
+channel 2, and it is committed after 12 idle cycles (27 to 38). The
+feeder's line delays the pilot copies that make the buffers pending by five
+cycles, so the case needs a longer run, which now goes to 60 cycles.
+WAIT_BASE_RUN The task is marked as an expected failure, so ``make formal`` passes while the failure
 is there and fails once the design meets the plain bound. Whether the RTL
 should fall back to the next candidate at once, or the larger bound becomes
 the design's bound, is an open item of the known issues.
@@ -598,7 +598,6 @@ of ``make formal``). The feeder's line now delays every feed word by five
 more cycles, and a pass waits for the feed of its pilot, so passes start
 later still. We have not measured how much later. Feeds of 32 and 64 words and waits behind an analysis pass lie
 beyond cycle 30, and the unbounded ``feed`` and ``wait`` tasks cover them.
-WAIT_BASE_DEPTH
 
 Earlier attempts at an unbounded wait are worth knowing. Without the
 strengthening assertions and cut points, abc pdr did not converge in 12

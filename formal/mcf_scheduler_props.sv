@@ -377,11 +377,7 @@ module mcf_scheduler_props #(
 
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = $clog2(CANDIDATES);
-
-  // The feed leaves LATENCY cycles after the feeder's read. One of them was
-  // already in the bound when the input memory answered in one cycle.
-  localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
-  localparam IDLE_BOUND = LEVELS + 8 + (LATENCY - 1);
+  localparam IDLE_BOUND = LEVELS + 8;
 
   logic [               23:0] time_now;
   logic [   NUM_CHANNELS-1:0] queue_full;
@@ -667,11 +663,8 @@ module mcf_scheduler_wait_props #(
   localparam CANDIDATES = NUM_CHANNELS + NUM_RETENTION;
   localparam LEVELS = $clog2(CANDIDATES);
   localparam SETTLE = LEVELS + 3;
-
-  // The feed leaves LATENCY cycles after the feeder's read. One of them was
-  // already in the bound when the input memory answered in one cycle.
+  localparam IDLE_BOUND = LEVELS + 8;
   localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
-  localparam IDLE_BOUND = LEVELS + 8 + (LATENCY - 1);
 
   // Each analysis candidate that an abort withdraws can cost one more tree pass
   localparam ABORT_IDLE_BOUND = IDLE_BOUND + NUM_RETENTION * (LEVELS + 1);

@@ -80,18 +80,14 @@ module mcf_scheduler_checker #(
 
   localparam LATENCY = `MCF_INPUT_MEMORY_LATENCY;
 
-  // Cycles from an eligible candidate to the feeder's first read when the FFT is idle
-  localparam DISPATCH_BOUND = LEVELS + 8;
-
-  // FFT idle while a candidate is eligible, in cycles. The feed leaves LATENCY
-  // cycles after the feeder's read, of which one is counted in DISPATCH_BOUND.
-  localparam IDLE_BOUND = DISPATCH_BOUND + (LATENCY - 1);
+  // FFT idle while a candidate is eligible, in cycles
+  localparam IDLE_BOUND = LEVELS + 8;
 
   // The same when aborts withdraw analysis candidates, each costing one more tree pass
   localparam ABORT_IDLE_BOUND = IDLE_BOUND + NUM_RETENTION * (LEVELS + 1);
 
-  // Wait of a candidate that holds the strictly earliest deadline, up to its dispatch
-  localparam BLOCKING_BOUND = 1024 + LOOKAHEAD + DISPATCH_BOUND;
+  // Wait of a candidate that holds the strictly earliest deadline
+  localparam BLOCKING_BOUND = 1024 + LOOKAHEAD + IDLE_BOUND;
 
   // Feed job fields
   wire        job_analysis = feed_job[0];
