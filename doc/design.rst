@@ -477,7 +477,7 @@ Checker labels are given without their generate scope.
      - ``wait``, unbounded
      - ``mcf_scheduler_checker``: ``idle_bounded_over_aborts``
    * - Bounded wait without aborts: at most LEVELS + 8 idle cycles
-     - ``wait_base``, WAIT_BASE_RESULT (known issue)
+     - ``wait_base``, fails in cycle 44 (known issue)
      - ``mcf_scheduler_checker``: ``idle_bounded``
    * - Each stage of the feeder's line holds the word read that many
        cycles before, the feed count is the step of the last stage, the
@@ -578,8 +578,9 @@ is shown from cycle 34, but channel 1 got an apply in cycle 33. Only in
 cycle 38 does the tree show an eligible candidate, the head record of
 channel 2, and it is committed after 12 idle cycles (27 to 38). The
 feeder's line delays the pilot copies that make the buffers pending by five
-cycles, so the case needs a longer run, which now goes to 60 cycles.
-WAIT_BASE_RUN The task is marked as an expected failure, so ``make formal`` passes while the failure
+cycles, and a case of the same kind now gives a 12-cycle wait that ends in
+cycle 44, with disables withdrawing the two passes. The run goes to 45 cycles. The
+task is marked as an expected failure, so ``make formal`` passes while the failure
 is there and fails once the design meets the plain bound. Whether the RTL
 should fall back to the next candidate at once, or the larger bound becomes
 the design's bound, is an open item of the known issues.
@@ -596,8 +597,9 @@ started before cycle 28, which we measured with a bounded run of the
 ``wait_base`` harness that asserts that no analysis pass starts (not part
 of ``make formal``). The feeder's line now delays every feed word by five
 more cycles, and a pass waits for the feed of its pilot, so passes start
-later still. We have not measured how much later. Feeds of 32 and 64 words and waits behind an analysis pass lie
-beyond cycle 30, and the unbounded ``feed`` and ``wait`` tasks cover them.
+later still. We have not measured how much later. Feeds of 32 and 64 words
+and waits behind an analysis pass lie beyond cycle 30, and the unbounded
+``feed`` and ``wait`` tasks cover them.
 
 Earlier attempts at an unbounded wait are worth knowing. Without the
 strengthening assertions and cut points, abc pdr did not converge in 12

@@ -20,7 +20,7 @@ feed: depth 4
 wait: mode prove
 wait: depth 24
 wait_base: mode bmc
-wait_base: depth 60
+wait_base: depth 45
 
 # The plain bound is exceeded behind two aborted analysis passes (a known issue)
 wait_base: expect fail
