@@ -570,20 +570,21 @@ violation needs 20 idle cycles in a row, and the induction length of 24 is
 longer than that.
 
 ``wait_base`` checks the plain bound LEVELS + 8 = 11 on the same harness
-without cut points. While the input memory answered in one cycle, it found
-a 12-cycle wait that ended in cycle 39. In that trace, buffer 0 (owned by channel 2) becomes pending in cycle 26 while the
-FFT finishes a job, and the tree shows it from cycle 30, but channel 2 was
-disabled in cycle 29. Buffer 1 (channel 1) becomes pending in cycle 30 and
-is shown from cycle 34, but channel 1 got an apply in cycle 33. Only in
-cycle 38 does the tree show an eligible candidate, the head record of
-channel 2, and it is committed after 12 idle cycles (27 to 38). The
-feeder's line delays the pilot copies that make the buffers pending by five
-cycles, and a case of the same kind now gives a 12-cycle wait that ends in
-cycle 44, with disables withdrawing the two passes. The run goes to 45 cycles. The
-task is marked as an expected failure, so ``make formal`` passes while the failure
-is there and fails once the design meets the plain bound. Whether the RTL
-should fall back to the next candidate at once, or the larger bound becomes
-the design's bound, is an open item of the known issues.
+without cut points. While the input memory answered in one cycle, it found a
+12-cycle wait that ended in cycle 39. In that trace, buffer 0 (owned by
+channel 2) becomes pending in cycle 26 while the FFT finishes a job, and the
+tree shows it from cycle 30, but channel 2 was disabled in cycle 29. Buffer
+1 (channel 1) becomes pending in cycle 30 and is shown from cycle 34, but
+channel 1 got an apply in cycle 33. Only in cycle 38 does the tree show an
+eligible candidate, the head record of channel 2, and it is committed after
+12 idle cycles (27 to 38). The feeder's line delays the pilot copies that
+make the buffers pending by five cycles, and a case of the same kind now
+gives a 12-cycle wait that ends in cycle 44, with disables withdrawing the
+two passes. The run goes to 45 cycles. The task is marked as an expected
+failure, so ``make formal`` passes while the failure is there and fails once
+the design meets the plain bound. Whether the RTL should fall back to the
+next candidate at once, or the larger bound becomes the design's bound, is
+an open item of the known issues.
 
 Bounded runs
 ~~~~~~~~~~~~
