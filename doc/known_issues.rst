@@ -101,16 +101,6 @@ report an unexpected pass once the fault is gone.
 
    * - Test
      - Fault
-   * - ``top/test_acquisition.py`` disable_at_write_back
-     - The test sees an acquisition written back in the cycle in which a
-       disable of its channel is accepted and in the cycle after it. The
-       specification has the disable abort the attempt from its acceptance
-       on. RESULT and the pending NCO word of the channel being disabled are
-       written, and ACQ_SUCCESS counts. Either the specification gets an
-       order-free window after a disable or the abort must reach the
-       acquisition in the acceptance cycle. The expected failure depends on
-       one of its disables landing in that window, so an unexpected pass
-       after a timing change means the window was missed, not fixed.
    * - ``make formal`` task ``wait_base``
      - The plain idle bound of LEVELS + 8 cycles, see above.
 
@@ -138,11 +128,24 @@ Weaknesses found by review, probes or reasoning
      - Overdriving and credit-withholding channels are matched as an
        in-order subsequence of their framed symbols. Their record count is
        checked exactly against the discard counters.
-   * - The model's MEMORY check and token accrual at an apply
-     - The reference model's commit check ignores the new rings of pending
-       commits, so the MEMORY rejection test drives the case without it, and
-       at an apply the model accrues tokens for the whole gap since the
-       channel's last beat at the new rate.
+   * - The model frees a draining ring late
+     - The reference model counts an old ring until the last record read
+       from it leaves, while the block frees the ring when the feeder has
+       read its last symbol. A commit between the two can be predicted
+       MEMORY when memory is tight. Channels that are not matched record by
+       record have their old rings treated as drained at once.
+   * - Failures inside a disable's window in the model
+     - The block treats an acquisition that fails (no pilot, split peak) in
+       the cycle of a disable's acceptance or the cycle after as aborted
+       (ACQ_ABORTED), as the specification says. The reference model has no
+       cycle timing for failures and counts them as ACQ_NO_PILOT or
+       ACQ_SPLIT. No test drives that case.
+   * - ERROR timing against the error itself
+     - The specification ties the ERROR bit to the cycle in which its
+       counter counts, and gives no delay from the beat or transfer that
+       caused it. ``top/test_control_events.py`` measured 5 cycles after a
+       beat for a disabled channel and 3 after an overflowing credit
+       transfer, and checks only the tie to the counter.
    * - Timing is known before placement only for most units
      - ``make synth`` times the netlists without wires, and only the units of
        the layout runs have been timed after placement.
@@ -161,11 +164,6 @@ Weaknesses found by review, probes or reasoning
        assert both. A lost descriptor or estimate would leave a count one too
        high, so later estimates of that channel could be marked stale, or a
        stale one missed, until reset.
-   * - EVENT and irq timing not specified
-     - The specification does not give the cycle in which an EVENT bit is
-       set relative to its event, nor the lag of ``irq``.
-       ``top/test_acquisition.py`` measures the lag on COMMIT_ACCEPTED and
-       assumes it for ACQ_DONE and ACQ_FAILED.
    * - Aborts whose order the ports leave open
      - abort_sweep excuses up to 3 % of its points when another channel's
        event hid the attempt's end from ``irq`` and the bounds straddle the
@@ -183,15 +181,9 @@ Weaknesses found by review, probes or reasoning
      - The register file macros' views don't state whether their write
        enable, read enable and write mask are active high. The wrapper and
        its models assume they are.
-   * - Pilot tables on register file macros
-     - The 768 x 12 pilot tables take six 128 x 64 macros each, with 12 of
-       64 bits used, because the wrapper picks the macro by depth.
    * - Estimates of acquisition attempts leave in age order
      - A found attempt waits behind older attempts that wait for their odd
        pass, about 1,000 cycles at N = 256. This delays the write-back only.
-   * - Loop gains outside the stable region
-     - The specification gives the stable region, 2 KP + KI < 2 with
-       KI > 0, but the commit check does not reject other gains.
    * - Shared constant tables
      - The twiddle and NCO tables are read at different addresses in the
        same cycle, so one shared table would still need one decoder per read.
