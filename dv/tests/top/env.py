@@ -128,6 +128,16 @@ class Beat:
     user: int
     symbol: object = None
     last: bool = False
+    gate: object = None
+
+
+class BeatGate:
+    """Holds one queued beat back until the test opens it. reached is set once the beat is next
+    on its channel, so every beat before it has gone out."""
+
+    def __init__(self):
+        self.reached = Event()
+        self.opened = False
 
 
 @dataclass
@@ -188,9 +198,10 @@ class SampleSource:
             stream.interval = interval
             stream.overdrive = overdrive
 
-    def send_symbol(self, channel, samples, symbol_type=mm.TYPE_DATA, prefix=0):
+    def send_symbol(self, channel, samples, symbol_type=mm.TYPE_DATA, prefix=0, last_gate=None):
         """Queue one symbol: samples are the N useful complex integer samples; the prefix is
-        taken from their end (prefix samples, even). Returns the StreamSymbol."""
+        taken from their end (prefix samples, even). last_gate, a BeatGate, holds the last beat
+        back until it is opened. Returns the StreamSymbol."""
         samples = np.asarray(samples)
         full = np.concatenate([samples[len(samples) - prefix:], samples]) if prefix else samples
         symbol = StreamSymbol(channel, symbol_type, full, prefix)
@@ -198,8 +209,13 @@ class SampleSource:
         beats = [Beat(w, 0, symbol) for w in words]
         beats[0].user = 1 | (symbol_type << 1)
         beats[-1].last = True
+        beats[-1].gate = last_gate
         self._enqueue(channel, beats)
         return symbol
+
+    def open(self, gate):
+        gate.opened = True
+        self.wake.set()
 
     def send_beats(self, channel, words, user=0):
         """Queue raw 64-bit words with a fixed tuser (idle beats, broken symbols)."""
@@ -225,11 +241,18 @@ class SampleSource:
             return sum(len(s.queue) for s in self.streams.values())
         return len(self.streams[channel].queue)
 
+    def _held(self, stream):
+        gate = stream.queue[0].gate
+        if gate is None or gate.opened:
+            return False
+        gate.reached.set()
+        return True
+
     def _pick(self, now):
         best = None
         spare = None
         for stream in self.streams.values():
-            if not stream.queue:
+            if not stream.queue or self._held(stream):
                 continue
             if stream.overdrive:
                 if spare is None:
@@ -271,12 +294,14 @@ class SampleSource:
                     dut.s_axis_tvalid.value = 1
             if current is None:
                 dut.s_axis_tvalid.value = 0
-                if self.pending() == 0:
-                    self.idle.set()
+                ready = [s for s in self.streams.values() if s.queue and not self._held(s)]
+                if not ready:
+                    if self.pending() == 0:
+                        self.idle.set()
                     self.wake.clear()
                     await self.wake.wait()
                     continue
-                due = min(s.next_due for s in self.streams.values() if s.queue)
+                due = min(s.next_due for s in ready)
                 if due > now + 2:
                     await ClockCycles(dut.clk, int(due - now) - 2)
 

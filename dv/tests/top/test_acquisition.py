@@ -22,6 +22,7 @@ from env import (
     STATUS_CHECKING,
     STATUS_DRAINING,
     STATUS_PENDING,
+    BeatGate,
     ChannelSetup,
     TopEnv,
     channel_base,
@@ -55,6 +56,7 @@ RMS_RATIO_LIMIT = 1.10
 HIT_RATE_LIMIT = 0.99
 # Attempts excused as near ties may be at most this share of the attempts behind a figure
 NEAR_TIE_LIMIT = 0.01
+NUM_RETENTION = 4
 
 ACQ_COUNTERS = (mm.ACQ_SKIPPED, mm.ACQ_SUCCESS, mm.ACQ_NO_PILOT, mm.ACQ_SPLIT, mm.ACQ_ABORTED)
 COUNTER_NAMES = {
@@ -201,7 +203,7 @@ class AcquisitionBench:
         rng = self.rng(channel)
         return pilot_samples(rng, points, setup.acq_pilots, offset, self.frequency[channel], snr_db, amplitudes=amplitudes)
 
-    def queue_pilot(self, channel, samples, offset, granted=True):
+    def queue_pilot(self, channel, samples, offset, granted=True, last_gate=None):
         """Queue an acquisition pilot of an armed or acquiring channel. granted says whether the
         test expects a retention buffer for it. Returns the Trial, with the model's prediction
         when an attempt is expected."""
@@ -217,7 +219,7 @@ class AcquisitionBench:
             model = am.acquire(samples, frequency, config)
         trial = Trial(channel, offset, frequency, model, mm.size_points(setup.size))
         trial.records_before = len(env.scoreboard.records[channel])
-        trial.symbol = env.source.send_symbol(channel, samples, mm.TYPE_ACQUISITION, setup.prefix)
+        trial.symbol = env.source.send_symbol(channel, samples, mm.TYPE_ACQUISITION, setup.prefix, last_gate)
         return trial
 
     async def collect(self, trial, timeout):
@@ -282,13 +284,24 @@ class AcquisitionBench:
         await self.env.set_frequency(channel, frequency)
         self.frequency[channel] = frequency
 
-    async def run_attempt(self, channel, offset, samples=None, snr_db=SNR_DB):
-        """One whole attempt from a host-tuned channel and back."""
+    async def run_attempt(self, channel, offset, samples=None, snr_db=SNR_DB, buffers=None):
+        """One whole attempt from a host-tuned channel and back. With buffers, a BufferTokens
+        shared by more channels than there are retention buffers, the pilot's last beat waits
+        for a token, which is given back once the attempt has ended."""
         if samples is None:
             samples = self.pilot(channel, offset, snr_db)
         await self.arm(channel)
-        trial = self.queue_pilot(channel, samples, offset)
-        await self.collect(trial, symbol_cycles(self.setups[channel]) + 40000)
+        gate = BeatGate() if buffers is not None else None
+        trial = self.queue_pilot(channel, samples, offset, last_gate=gate)
+        if buffers is not None:
+            await gate.reached.wait()
+            await buffers.take()
+            self.env.source.open(gate)
+        try:
+            await self.collect(trial, symbol_cycles(self.setups[channel]) + 40000)
+        finally:
+            if buffers is not None:
+                buffers.give()
         await self.back_to_host(channel)
         return trial
 
@@ -410,9 +423,31 @@ class AcquisitionBench:
 
 
 # Accuracy
-async def accuracy_run(dut, seed, label, size, order, split, draw, trials, prefix=0, channels=4, spread=False):
-    """Attempts on four channels at once. With spread, each pilot's amplitude is drawn from
-    0.25 to 1.5 for every attempt, which is where the A_i^2 weights matter."""
+class BufferTokens:
+    """One token per retention buffer. The buffer is granted when the pilot's job starts, which
+    is after its last beat, and released before ACQ_DONE or ACQ_FAILED is set, so a channel that
+    holds a token from its pilot's last beat to its event always finds a free buffer."""
+
+    def __init__(self, count):
+        self.free = count
+        self.freed = Event()
+
+    async def take(self):
+        while not self.free:
+            self.freed.clear()
+            await self.freed.wait()
+        self.free -= 1
+
+    def give(self):
+        self.free += 1
+        self.freed.set()
+
+
+async def accuracy_run(dut, seed, label, size, order, split, draw, trials, prefix=0, channels=16, spread=False):
+    """Attempts on every channel at once, each channel at 1/16 of the stream. Only the last beat
+    of a pilot waits for a free retention buffer, so the FFT and the buffers stay busy while the
+    slow pilots arrive. With spread, each pilot's amplitude is drawn from 0.25 to 1.5 for every
+    attempt, which is where the A_i^2 weights matter."""
     env = TopEnv(dut, seed=seed)
     bench = AcquisitionBench(env, seed)
     await env.start()
@@ -433,12 +468,14 @@ async def accuracy_run(dut, seed, label, size, order, split, draw, trials, prefi
         )
         await bench.add_channel(channel, setup)
 
+    buffers = BufferTokens(NUM_RETENTION)
+
     async def run_channel(channel, count):
         rng = bench.rng(channel)
         for _ in range(count):
             offset = draw(rng)
             amplitudes = rng.uniform(0.25, 1.5, 16) if spread else None
-            await bench.run_attempt(channel, offset, bench.pilot(channel, offset, SNR_DB, amplitudes))
+            await bench.run_attempt(channel, offset, bench.pilot(channel, offset, SNR_DB, amplitudes), buffers=buffers)
 
     share = [trials // channels + (1 if c < trials % channels else 0) for c in range(channels)]
     tasks = [cocotb.start_soon(run_channel(c, share[c])) for c in range(channels)]
