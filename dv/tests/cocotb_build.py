@@ -33,6 +33,14 @@ BUILD_ARGS = [
 ]
 
 
+# The top-level testbenches touch only mcf_top's own ports and wires, so its model makes
+# only that level public instead of the runner's --public-flat-rw. Verilator has to treat
+# every public signal as writable from outside and evaluates the logic behind all of them
+# whenever an input changes, which cost over 40 % of the top's simulation time. The unit
+# harnesses reach into their units and keep everything public.
+TOP_LEVEL_PUBLIC = {"mcf_top": ["--no-public-flat-rw", "--public-depth", "1"]}
+
+
 def plusargs(seed):
     return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
 
@@ -118,7 +126,8 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
         testcase = list(part[1])
     sources = with_checkers(sources) + list(extra_sources)
     parameters = parameters or {}
-    key = "\n".join([toplevel] + [str(path) for path in sources] + BUILD_ARGS
+    build_args = BUILD_ARGS + TOP_LEVEL_PUBLIC.get(toplevel, [])
+    key = "\n".join([toplevel] + [str(path) for path in sources] + build_args
                     + [f"{item}={value}" for item, value in sorted(parameters.items())])
     model_dir = BUILD / "models" / f"{toplevel}-{hashlib.sha1(key.encode()).hexdigest()[:10]}"
     work_dir = BUILD / name
@@ -133,7 +142,7 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
             sources=sources,
             includes=[RTL],
             hdl_toplevel=toplevel,
-            build_args=BUILD_ARGS,
+            build_args=build_args,
             parameters=parameters,
             build_dir=model_dir,
             timescale=("1ns", "1ps"),
