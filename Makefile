@@ -74,10 +74,12 @@ elab:
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/elab.log
 
 # Testbenches with the same sources share one model, whose build is locked, so any
-# test can go to any worker; worksteal evens out the long top-level runs
+# test can go to any worker. conftest.py puts the slowest tests first and each worker
+# takes one test at a time, so that no long run starts last.
 test:
 	MCF_COVERAGE=$(TEST_COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) MCF_BUILD_JOBS=$(BUILD_JOBS) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=30 dv/tests
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist load --maxschedchunk 1 \
+	  --durations=30 dv/tests
 
 coverage:
 	rm -rf $(BUILD)/coverage
