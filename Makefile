@@ -7,10 +7,12 @@ YOSYS     ?= yosys
 STA       ?= sta
 BUILD     ?= build
 # Parallelism follows the cores this process may use (nproc honours taskset):
-# pytest workers, C++ jobs of each Verilator build, mutant workers
+# pytest workers, C++ jobs of each Verilator build, mutant workers. In ci the
+# mutants run beside the tests and the proofs on as many workers as there are
+# cores, so that they can take up the cores that the other two leave idle.
 JOBS        ?= $(shell nproc)
 BUILD_JOBS  ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+MUTANT_JOBS ?= $(JOBS)
 # TEST_COVERAGE=1 instruments the test builds, which then go to build/$(TEST_TAG)
 TEST_COVERAGE ?= 0
 TEST_TAG  ?= sim
