@@ -20,12 +20,12 @@ def pytest_ignore_collect(collection_path, config):
 # ids under dv/tests
 LONGEST_FIRST = [
     "top/test_top_acquisition.py::test_top[test_acquisition-sweep]",
-    "top/test_top_acquisition.py::test_top[test_acquisition-tail]",
-    "top/test_top_acquisition.py::test_top[test_acquisition-split]",
     "top/test_top_acquisition.py::test_top[test_acquisition-single]",
-    "top/test_top_acquisition.py::test_top[test_acquisition-latency]",
+    "top/test_top_acquisition.py::test_top[test_acquisition-split]",
+    "top/test_top_acquisition.py::test_top[test_acquisition-tail]",
     "top/test_top_acquisition.py::test_top[test_acquisition-others]",
     "top/test_top_acquisition.py::test_top[test_acquisition-cases]",
+    "top/test_top_acquisition.py::test_top[test_acquisition-latency]",
     "top/test_top_",
     "units/",
 ]
