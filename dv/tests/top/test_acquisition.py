@@ -424,9 +424,10 @@ class AcquisitionBench:
 
 # Accuracy
 class BufferTokens:
-    """One token per retention buffer. The buffer is granted when the pilot's job starts, which
-    is after its last beat, and released before ACQ_DONE or ACQ_FAILED is set, so a channel that
-    holds a token from its pilot's last beat to its event always finds a free buffer."""
+    """One token per retention buffer. A buffer is granted when the pilot's job starts, which is
+    after its last beat, and has been released by the time the attempt's ACQ_DONE or ACQ_FAILED
+    can be read, so a channel that holds a token from its pilot's last beat until it has read
+    that event always finds a free buffer. A skip would still fail the attempt's checks."""
 
     def __init__(self, count):
         self.free = count
@@ -444,10 +445,10 @@ class BufferTokens:
 
 
 async def accuracy_run(dut, seed, label, size, order, split, draw, trials, prefix=0, channels=16, spread=False):
-    """Attempts on every channel at once, each channel at 1/16 of the stream. Only the last beat
-    of a pilot waits for a free retention buffer, so the FFT and the buffers stay busy while the
-    slow pilots arrive. With spread, each pilot's amplitude is drawn from 0.25 to 1.5 for every
-    attempt, which is where the A_i^2 weights matter."""
+    """Attempts on all channels at once, each with an equal share of the stream. Only the last
+    beat of a pilot waits for a free retention buffer, so the FFT and the buffers stay busy while
+    the slow pilots arrive. With spread, each pilot's amplitude is drawn from 0.25 to 1.5 for
+    every attempt, which is where the A_i^2 weights matter."""
     env = TopEnv(dut, seed=seed)
     bench = AcquisitionBench(env, seed)
     await env.start()
