@@ -7,10 +7,12 @@ YOSYS     ?= yosys
 STA       ?= sta
 BUILD     ?= build
 # Parallelism follows the cores this process may use (nproc honours taskset):
-# pytest workers, C++ jobs of each Verilator build, mutant workers
+# pytest workers, C++ jobs of each Verilator build, mutant workers. In ci the
+# mutants run beside the tests and the proofs on as many workers as there are
+# cores, so that they can take up the cores that the other two leave idle.
 JOBS        ?= $(shell nproc)
 BUILD_JOBS  ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+MUTANT_JOBS ?= $(JOBS)
 # TEST_COVERAGE=1 instruments the test builds, which then go to build/$(TEST_TAG)
 TEST_COVERAGE ?= 0
 TEST_TAG  ?= sim
@@ -74,10 +76,12 @@ elab:
 	$(PYTHON) syn/check_elab.py $(BUILD)/elab/elab.log
 
 # Testbenches with the same sources share one model, whose build is locked, so any
-# test can go to any worker; worksteal evens out the long top-level runs
+# test can go to any worker. conftest.py puts the slowest tests first and each worker
+# takes one test at a time, so that no long run starts last.
 test:
 	MCF_COVERAGE=$(TEST_COVERAGE) MCF_BUILD_TAG=$(TEST_TAG) MCF_BUILD_JOBS=$(BUILD_JOBS) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=30 dv/tests
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist load --maxschedchunk 1 \
+	  --durations=30 dv/tests
 
 coverage:
 	rm -rf $(BUILD)/coverage
