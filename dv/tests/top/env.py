@@ -790,6 +790,7 @@ class ChannelSetup:
             track_pilots=list(self.track_pilots),
             lock_count=self.lock_count,
             loss_count=self.loss_count,
+            gains=self.gains,
         )
 
 
