@@ -127,10 +127,10 @@ checked again by the same tests on every run.
 | Latency of a conforming 256-point channel with early start marks, beside an overdriving, a withholding and a stalled channel | 4,506 cycles | 3,300 cycles | `make test` (`top/test_fairness`) |
 | FFT utilization while any job is ready, random sizes | at least 95 % | 97.8 % at full load, 99.9 % from a backlog | `make test` (`top/test_utilization`) |
 | Hanning SNIR below rectangular at zero offset, 13 dB per carrier | 1.76 dB +- 0.2 dB | 1.767 dB | `make test` (`top/test_window_loss`) |
-| Acquisition accuracy, Hanning, Q = 1, 30 dB, N = 256, 500 attempts | RMS error at most 10 % above NumPy double precision, integer offset right in 99 % | RMS 0.00570 spacings against 0.00570 (ratio 1.000), 500 of 500 right | `make test` (`top/test_acquisition`) |
-| Acquisition accuracy as deployed: Hanning, 30 dB, N = 256, offsets over the whole range, split test on at the derived setting, 500 attempts | as above | RMS 0.00538 against 0.00538 (ratio 1.000), 500 of 500 right, 132 attempts at Q = 2 (the model 132), 0 near ties | `make test` (`top/test_acquisition`) |
-| Acquisition accuracy, Hanning, Q = 2, 100 attempts | as above | RMS 0.00532 against 0.00532, 100 of 100 | `make test` (`top/test_acquisition`) |
-| Acquisition accuracy, order 2 at Q = 1 and order 3 at Q = 2 (N = 512), 100 attempts each | as above | RMS 0.00850 and 0.00840, each equal to NumPy, 100 of 100 | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy, Hanning, Q = 1, 30 dB, N = 256, 500 attempts on 16 channels at once | RMS error at most 10 % above NumPy double precision, integer offset right in 99 % | RMS 0.00565 spacings against 0.00565 (ratio 1.000), 500 of 500 right | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy as deployed: Hanning, 30 dB, N = 256, offsets over the whole range, split test on at the derived setting, 500 attempts on 16 channels at once | as above | RMS 0.00555 against 0.00555 (ratio 1.000), 500 of 500 right, 122 attempts at Q = 2 (the model 122), 0 near ties | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy, Hanning, Q = 2, 100 attempts | as above | RMS 0.00451 against 0.00451, 100 of 100 | `make test` (`top/test_acquisition`) |
+| Acquisition accuracy, order 2 at Q = 1 and order 3 at Q = 2 (N = 512), 100 attempts each | as above | RMS 0.00861 against 0.00861 and 0.00916 against 0.00917 (ratios 1.000 and 0.999), 100 of 100 each | `make test` (`top/test_acquisition`) |
 | FFT pipeline against `numpy.fft`, 256 to 2,048 points and doubled-size halves | at least 80 dB (unit budget) | 86.9 dB worst (low-level input), 94 dB typical | `make test` (`units/fft`) |
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
 | Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
