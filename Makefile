@@ -131,8 +131,11 @@ pnr:
 	done; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) && exit $$status
 
-# Gate-level run of the netlists of make synth in Icarus, from X (outside ci)
-gatesim: $(addprefix $(SYNTH_DIR)/netlist_,$(addsuffix .v,$(SYNTH_UNITS)))
+# Gate-level run of the netlists of make synth in Icarus, from X (outside ci).
+# GATESIM_UNITS without mcf_top runs only those units as gates and the rest as RTL.
+GATESIM_UNITS ?= $(SYNTH_UNITS)
+
+gatesim: $(addprefix $(SYNTH_DIR)/netlist_,$(addsuffix .v,$(GATESIM_UNITS)))
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/tests/gate/gatesim.py $(SYNTH_DIR) $^
 
 $(SYNTH_DIR)/coarse.il: | $(SYNTH_LIBS)

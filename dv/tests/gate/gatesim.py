@@ -1,6 +1,7 @@
 """Runs gate_top on the netlists of make synth (the unit list is the Makefile's) in Icarus with the ASAP7 cell models."""
 
 import os
+import re
 import sys
 import time
 from pathlib import Path
@@ -39,13 +40,41 @@ def netlists(names):
     return files
 
 
+def mixed_sources(files, build_dir):
+    """RTL of mcf_top with the given unit netlists in place of their units.
+
+    A unit netlist has no parameters, so the top is copied with the parameter
+    overrides of those instances removed. Units keep their default sizes.
+    """
+    units = [path.stem[len("netlist_"):] for path in files]
+    top = (ROOT / "rtl" / "mcf_top.v").read_text()
+    for unit in units:
+        top, found = re.subn(rf"{unit} #\(.*?\) u_", f"{unit} u_", top, flags=re.S)
+        if not found and not re.search(rf"\b{unit} u_", top):
+            sys.exit(f"gatesim: {unit} is not instantiated in mcf_top")
+    build_dir.mkdir(parents=True, exist_ok=True)
+    top_copy = build_dir / "mcf_top.v"
+    top_copy.write_text(top)
+    skipped = {f"rtl/{unit}.v" for unit in units} | {"rtl/mcf_top.v"}
+    listed = (ROOT / "rtl" / "mcf_top.f").read_text().split()
+    return [ROOT / name for name in listed if name not in skipped] + [top_copy] + files
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: gatesim.py SYNTH_DIR NETLIST...")
     synth_dir = Path(sys.argv[1]).resolve()
     flow_home = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
-    sources = netlists(sys.argv[2:]) + sorted((ROOT / "rtl" / "macros").glob("*.v")) + cell_models(flow_home)
-    build_dir = synth_dir / "gatesim"
+    files = netlists(sys.argv[2:])
+
+    # Without the top's own level the other units run as RTL
+    if any(path.name == "netlist_mcf_top.v" for path in files):
+        build_dir = synth_dir / "gatesim"
+        sources = files + sorted((ROOT / "rtl" / "macros").glob("*.v"))
+    else:
+        build_dir = synth_dir / ("gatesim_" + "_".join(path.stem[len("netlist_mcf_"):] for path in files))
+        sources = mixed_sources(files, build_dir)
+    sources += cell_models(flow_home)
     runner = get_runner("icarus")
 
     # The cell models' specify blocks are left out, so the run has zero delay
@@ -54,6 +83,7 @@ def main():
         sources=sources,
         hdl_toplevel="mcf_top",
         build_dir=build_dir,
+        includes=[ROOT / "rtl"],
         build_args=["-gno-specify", "-Wno-timescale"],
         timescale=("1ns", "1ps"),
     )
