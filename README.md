@@ -140,6 +140,8 @@ checked again by the same tests on every run.
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
 | Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
 | Layout of one tap combination of the window combiner (a block of the combiner and acquisition runs), ASAP7, 491.52 MHz | as above | 10,662 cells, WC setup +272.0 ps and hold +102.9 ps, BC setup +1,009.8 ps and hold +50.7 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=window_taps` |
+| Layout of the shared divider (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,630 cells, WC setup +1,091.1 ps and hold +45.2 ps, BC setup +1,449.4 ps and hold +23.2 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=divider` |
+| Layout of the estimator's weighted sums (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,244 cells, WC setup +379.1 ps and hold +96.5 ps, BC setup +1,046.9 ps and hold +33.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=accumulate` |
 | Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | -11,788.6 ps worst, on paths through the unbuffered read address and write nets that the input memory broadcasts to its 320 register file macros (fanout up to 322), and +268.3 ps on every other path (FFT twiddle multiply); 813,435 cells, 107,463 um2 without the 553 RAM macros (RTL before the stale counts) | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, the three-channel test fails (X reaches the scheduler once jobs start, cause not found) | `make gatesim` |
