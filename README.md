@@ -97,7 +97,10 @@ Lines left out of the figures are listed with their reasons in
 `dv/coverage/exclusions.csv`. `make test` runs the same tests without coverage. Unit
 testbenches run from three random initial states, and one top-level module too. Every
 parallel step is sized from `nproc`: pytest runs `nproc` workers, each Verilator build
-compiles with a quarter of them, and the mutants run on half of them.
+compiles with a quarter of them, and the mutants run on `nproc` workers beside the tests
+and the proofs. The tests go to the workers one at a time, slowest first
+(`dv/tests/conftest.py`), so that no long run starts last, and the top-level model makes
+only the own level of `mcf_top` public to the testbench.
 
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Python 3.11 with
 cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and NumPy. `.ci/run`
