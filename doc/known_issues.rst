@@ -15,10 +15,11 @@ Release checks not complete
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Only the first FFT stage with its rotator has signed off
-       (``make pnr PNR_UNIT=first_stage``). The other runs of the list in
-       ``syn/README.rst`` (Layout) have not finished. Their state is given
-       there, run by run.
+     - Four runs have signed off: the first FFT stage with its rotator,
+       one tap combination of the combiner, the divider and the estimator's
+       weighted sums (``first_stage``, ``window_taps``, ``divider``,
+       ``accumulate``). The other runs of the list in ``syn/README.rst``
+       (Layout) have not finished. Their state is given there, run by run.
    * - FFT parts in no layout run
      - Lane stages 2 to 9 with their three other rotators (smaller copies of
        the laid-out pair), the pipeline's job FIFO and the FFT's wiring.
@@ -41,12 +42,8 @@ Release checks not complete
        simulation). The netlist of that run predates the stale counts, so
        the next run needs a new ``make synth``.
    * - Release 1.0
-     - Not declared, because ``make pnr`` and ``make gatesim`` do not pass
-       and ``make synth`` shows negative slack. The VERSION register already
-       reads 1.0.
-   * - ``make synth`` after the stale counts
-     - The figures in the README and ``syn/README.rst`` come from a run on
-       the RTL before ``mcf_track_stale`` joined the top's own level.
+     - Not declared, because ``make pnr`` and ``make gatesim`` do not pass.
+       The VERSION register already reads 1.0.
 
 Targets and aims not met
 ------------------------
@@ -57,16 +54,6 @@ Targets and aims not met
 
    * - Item
      - Reason and current state
-   * - Timing before placement
-     - ``make synth`` gives -11,788.6 ps at the slow corner. Every failing
-       path runs through the input memory's broadcast nets (read address
-       bits 6:0 from the feeder, the pending write address and data), each
-       of which drives all 320 register file macros unbuffered before
-       placement. Every other path meets timing (+268.3 ps, FFT twiddle
-       multiply). The layout flow buffers such nets, but the wire across the
-       full-size memory is real. A replicated address register per group of
-       rows, with one more cycle of read latency in the feeder, would remove
-       the broadcast. The layout runs use the reduced memory of 64 macros.
    * - u_acquisition below 60,000 cells
      - About 97,000 cells after the gather's taps were shared. The coarse
        search holds 57,000 of them, mostly its two per-shift sum RAMs,
