@@ -116,12 +116,15 @@ else ifeq ($(PNR_UNIT),reorder)
   export DESIGN_NAME = mcf_reorder
   export CORE_UTILIZATION = 30
 else ifeq ($(PNR_UNIT),input_memory)
-  # The whole input memory at full size, 320 macros in 20 groups. With their
-  # halos the macros cover about 149,000 um2, so the core is sized for them
-  # and leaves the placer room for channels between the groups.
+  # The whole input memory at full size, 320 macros in 20 groups. The macro
+  # placer found no solution for them at 35 % utilization, so they stand in
+  # a fixed grid of groups (input_memory_macros.tcl) on a die sized for it.
   export DESIGN_NAME = mcf_input_memory
   export VERILOG_TOP_PARAMS = INPUT_WORDS 40960
-  export CORE_UTILIZATION = 35
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 480 630
+  export CORE_AREA = 2 2 478 628
+  export MACRO_PLACEMENT_TCL = $(PNR_REPO)/syn/pnr/input_memory_macros.tcl
 else ifeq ($(PNR_UNIT),track_loop)
   export DESIGN_NAME = mcf_track_loop
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
