@@ -200,8 +200,14 @@ module mcf_fft_stage #(
   assign line_valid    = line_word[LINE_W-1];
   assign line_size     = line_word[LINE_W-2:LINE_W-3];
   assign line_position = line_word[LINE_W-4:2*`MCF_BIN_W];
-  assign line_data1    = line_word[2*`MCF_BIN_W-1:`MCF_BIN_W];
-  assign line_data0    = line_word[`MCF_BIN_W-1:0];
+
+  // Invalid words enter the butterflies as zero. Line words from before the
+  // first job are X at gate level, and the cell models pass that X on through
+  // the sum and difference that a filling butterfly does not use.
+  assign line_data1    = line_valid ? line_word[2*`MCF_BIN_W-1:`MCF_BIN_W] : {`MCF_BIN_W{1'b0}};
+  assign line_data0    = line_valid ? line_word[`MCF_BIN_W-1:0] : {`MCF_BIN_W{1'b0}};
+  wire [`MCF_BIN_W-1:0] input_data0 = in_valid ? in_data0 : {`MCF_BIN_W{1'b0}};
+  wire [`MCF_BIN_W-1:0] input_data1 = in_valid ? in_data1 : {`MCF_BIN_W{1'b0}};
 
   // Butterflies
   mcf_fft_butterfly #(
@@ -209,7 +215,7 @@ module mcf_fft_stage #(
   ) u_butterfly0 (
       .clk       (clk),
       .in_a      (line_data0),
-      .in_b      (in_data0),
+      .in_b      (input_data0),
       .combine   (combine),
       .rotate    (rotate),
       .pass_b    (bypass),
@@ -222,7 +228,7 @@ module mcf_fft_stage #(
   ) u_butterfly1 (
       .clk       (clk),
       .in_a      (line_data1),
-      .in_b      (in_data1),
+      .in_b      (input_data1),
       .combine   (combine),
       .rotate    (rotate),
       .pass_b    (bypass),

@@ -1,3 +1,5 @@
+`include "mcf_defs.vh"
+
 // Assertions of one FFT stage: no collisions, and butterflies pair words of one job
 module mcf_fft_stage_checker #(
     parameter STAGE = 0
@@ -12,7 +14,11 @@ module mcf_fft_stage_checker #(
     input logic       combine,
     input logic       line_valid,
     input logic [1:0] line_size,
-    input logic [9:0] line_position
+    input logic [9:0] line_position,
+
+    input logic                  out_valid,
+    input logic [`MCF_BIN_W-1:0] out_data0,
+    input logic [`MCF_BIN_W-1:0] out_data1
 );
 
   // Assertions start with the first reset, because the simulator may see a
@@ -43,6 +49,13 @@ module mcf_fft_stage_checker #(
       in_valid && in_position != last_position |=> in_valid && in_position == $past(
       in_position
   ) + 1'b1);
+
+
+  // Invalid words leave as zero, so no unknown line content reaches the next
+  // unit. The butterfly registers are not reset and settle within the reset.
+  invalid_word_zero :
+  assert property (@(posedge clk) disable iff (off)
+      !out_valid |-> out_data0 == '0 && out_data1 == '0);
 
 endmodule
 
