@@ -266,6 +266,12 @@ larger tag in the register stage before the butterfly, a result beyond the
 18-bit range is halved and its tag raised, and everything is rounded to
 nearest. Each complex multiply is registered over two stages.
 
+An invalid word enters a butterfly as zero, both from the stage input and
+from the delay line, whose valid bits are known from reset on. A line word
+from before the first job is X at gate level, and the cell models would
+carry that X into the word that a filling butterfly writes, although the
+butterfly does not use it.
+
 .. list-table:: FFT latency, first input word to first output word
    :header-rows: 1
 
