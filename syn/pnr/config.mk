@@ -115,6 +115,7 @@ else ifeq ($(PNR_UNIT),reorder)
   # Room for the hold buffers in front of the 71 macros
   export DESIGN_NAME = mcf_reorder
   export CORE_UTILIZATION = 30
+  export PRE_GLOBAL_ROUTE_TCL = $(PNR_REPO)/syn/pnr/reorder_route.tcl
 else ifeq ($(PNR_UNIT),input_memory)
   # The whole input memory at full size, 320 macros in 20 groups. The macro
   # placer found no solution for them at 35 % utilization, so they stand in
