@@ -521,7 +521,8 @@ read out.
    * - Ingress to ready
      - 10
    * - The 2,048-point job that just started, to its first output word
-     - 1,078
+       (6 cycles of it are the input memory's read)
+     - 1,083
    * - Its output into the reorder store
      - 1,030
    * - Its readout (own output is in the store by then)
@@ -531,7 +532,7 @@ read out.
    * - Combiner to ``tlast``
      - 12
    * - Total with no competitor
-     - 3,282
+     - 3,287
    * - Each 256-point competitor with an earlier deadline
      - 128
 
