@@ -117,8 +117,9 @@ its netlists in Icarus from X (`syn/README.rst`, Gate-level simulation), and
 
 Every figure below names the target that measured it. The acquisition, tracking and
 fairness figures come from the runs of this design; the demodulator latency, utilization
-and windowing figures were measured before acquisition and tracking were added and are
-checked again by the same tests on every run.
+and windowing figures were measured before acquisition and tracking were added, and every
+latency figure before the input memory's read grew from one cycle to six. The same tests
+check them against their targets on every run.
 
 | result | target | measured | make target |
 | --- | --- | --- | --- |
