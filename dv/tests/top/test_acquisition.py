@@ -1167,11 +1167,9 @@ class AbortSweep:
             await bench.back_to_host(channel)
         return spans
 
-    async def run(self, offsets, stop_at_fault=False):
+    async def run(self, offsets):
         for offset in offsets:
             await self.point(offset)
-            if stop_at_fault and self.bench.faults:
-                return
 
     async def point(self, offset):
         bench = self.bench
@@ -1444,7 +1442,7 @@ async def abort_sweep(dut):
     await bench.finish()
 
 
-async def aborts_near_end(dut, seed, distances, stop_at_fault=False):
+async def aborts_near_end(dut, seed, distances):
     """Aborts at the given distances (cycles) before the end of split attempts, one sweeping
     channel per kind in distances and one at a time, with no other traffic."""
     env = TopEnv(dut, seed=seed)
@@ -1462,7 +1460,7 @@ async def aborts_near_end(dut, seed, distances, stop_at_fault=False):
             continue
         end = min(spans)
         env.log.info(f"channel {channel} {sweep.kind}: attempts end {spans} cycles after the pilot's last beat")
-        await sweep.run([end - distance for distance in distances[sweep.kind]], stop_at_fault)
+        await sweep.run([end - distance for distance in distances[sweep.kind]])
         before_end = sorted((end - landed, outcome) for landed, outcome, _ in sweep.landed)
         env.log.info(f"channel {channel} {sweep.kind}: aborts (cycles before the end, outcome) {before_end}")
     check_unresolved(bench, sweeps)
