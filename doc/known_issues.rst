@@ -34,13 +34,19 @@ Release checks not complete
        been run only to the floorplan (and the combiner to a timing check),
        so routing to block pins and hold at block inputs are untried.
    * - ``make gatesim``
-     - The full-size netlist leaves reset with every control output known,
-       but ``three_channels_against_model`` fails. X reaches the scheduler's
-       control outputs and ``m_axis_tvalid`` once the first jobs are posted.
-       Whether this is X pessimism of the gates or a real read of a word that
-       was never written is not known (``syn/README.rst``, Gate-level
-       simulation). The netlist of that run predates the stale counts, so
-       the next run needs a new ``make synth``.
+     - The X of the gate-level run came from pessimism of the cell models
+       in the FFT lane butterflies, which the stages now avoid by zeroing
+       invalid words (``syn/README.rst``, Gate-level simulation). With the
+       ``mcf_fft`` netlist of the current RTL at gate level and the other
+       units as RTL, both gate tests pass. The whole netlist of the current
+       RTL has not yet passed ``three_channels_against_model``, see
+       ``syn/README.rst`` for the state of that run.
+   * - Full-size input memory layout
+     - ``make pnr PNR_UNIT=input_memory`` maps to 58,401 cells and 320
+       macros, past the 40,000 cells of the other runs. The flow's macro
+       placer found no solution in the first attempt. The second attempt,
+       with the macros in a fixed grid, has passed floorplan and macro
+       placement, and its later steps have not finished.
    * - Release 1.0
      - Not declared, because ``make pnr`` and ``make gatesim`` do not pass.
        The VERSION register already reads 1.0.
@@ -171,6 +177,33 @@ Weaknesses found by review, probes or reasoning
    * - Estimates of acquisition attempts leave in age order
      - A found attempt waits behind older attempts that wait for their odd
        pass, about 1,000 cycles at N = 256. This delays the write-back only.
+   * - Loop's own check of a disable at the write-back
+     - The acquisition already drops a write-back of a channel whose
+       disable was accepted in that cycle or the cycle before, so the
+       loop's second check of the same case is reached only by its unit
+       testbench.
+   * - A pending NCO word across a disable
+     - ``disable_at_write_back`` assumes that a pending NCO frequency
+       survives a disable and the next enable. The block and the model do
+       this, but the specification does not say so outright.
+   * - Event reads aimed on a four-cycle frame
+     - ``top/test_control_events.py`` aims its reads for ACQ_DONE, LOCKED
+       and LOCK_LOST at one phase of a four-cycle frame, which held in every
+       run. If the phase moved, the test would fail on missing reads, not
+       on the block.
+   * - FFT zeroing assertion narrowed
+     - The stage checker's assertion that an invalid word leaves a lane
+       stage as zero waits two cycles after a reset and leaves out lane
+       stage 9, whose held difference can stay, known, on an invalid word.
+       That the zeroing leaves valid words bit-exact was reasoned and
+       checked by identical logs of one FFT unit seed, not word by word.
+   * - Input memory reads past the memory
+     - The scheduler's unit testbench follows unwritten granule chain
+       entries, so its feeder can read beyond the memory. The input memory
+       checker has no read range assertion for that reason.
+   * - Hand-kept test order
+     - ``dv/tests/conftest.py`` starts the slowest tests first from a list
+       kept by hand, which must follow the durations that each run prints.
    * - Shared constant tables
      - The twiddle and NCO tables are read at different addresses in the
        same cycle, so one shared table would still need one decoder per read.
