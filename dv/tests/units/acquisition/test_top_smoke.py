@@ -85,6 +85,8 @@ class TopSmoke:
         await self.write(base + 0x10, PILOTS | REACH << 8)
         await self.write(base + 0x14, DETECT | SPLIT << 16)
         await self.write(base + 0x18, 0 | 1 << 8 | 1 << 12)
+        # Loop gains inside the stable region, or the commit is rejected with GAINS
+        await self.write(base + 0x1C, 0x2000 | 0x0400 << 16)
         for index, position in enumerate(positions):
             await self.write(0x2000 + 0x100 * CHANNEL + 4 * index, position)
         await self.write(base + 0x28, 1)
