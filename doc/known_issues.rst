@@ -45,8 +45,9 @@ Release checks not complete
      - ``make pnr PNR_UNIT=input_memory`` maps to 58,401 cells and 320
        macros, past the 40,000 cells of the other runs. The flow's macro
        placer found no solution in the first attempt. The second attempt,
-       with the macros in a fixed grid, has passed floorplan and macro
-       placement, and its later steps have not finished.
+       with the macros in a fixed grid, passed floorplan and macro
+       placement and was stopped unfinished in global placement to free
+       the machine.
    * - Release 1.0
      - Not declared, because ``make pnr`` and ``make gatesim`` do not pass.
        The VERSION register already reads 1.0.
@@ -60,6 +61,16 @@ Targets and aims not met
 
    * - Item
      - Reason and current state
+   * - ``make ci`` within 60 minutes on two cores
+     - Not met. The accuracy runs now run 16 channels at once, the
+       top-level model makes only its own level public, and the tests start
+       slowest first, but ``.ci/run`` under ``taskset -c 0,1`` still took
+       85.4 minutes (84.2 of them the instrumented test run, with the
+       mutants and proofs beside it), on a machine whose other six cores
+       were busy with layout and synthesis. That run failed at its end on
+       three seeds of one unit test (a commit without loop gains, fixed
+       since). The unit tests, about 34 CPU minutes with coverage, are now
+       the largest part.
    * - u_acquisition below 60,000 cells
      - About 97,000 cells after the gather's taps were shared. The coarse
        search holds 57,000 of them, mostly its two per-shift sum RAMs,
