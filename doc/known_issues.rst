@@ -33,14 +33,6 @@ Release checks not complete
        largest children as blocks from the children's own runs. They have
        been run only to the floorplan (and the combiner to a timing check),
        so routing to block pins and hold at block inputs are untried.
-   * - ``make gatesim``
-     - The X of the gate-level run came from pessimism of the cell models
-       in the FFT lane butterflies, which the stages now avoid by zeroing
-       invalid words (``syn/README.rst``, Gate-level simulation). With the
-       ``mcf_fft`` netlist of the current RTL at gate level and the other
-       units as RTL, both gate tests pass. The whole netlist of the current
-       RTL has not yet passed ``three_channels_against_model``, see
-       ``syn/README.rst`` for the state of that run.
    * - Full-size input memory layout
      - ``make pnr PNR_UNIT=input_memory`` maps to 58,401 cells and 320
        macros, past the 40,000 cells of the other runs. The flow's macro
@@ -49,8 +41,8 @@ Release checks not complete
        placement and was stopped unfinished in global placement to free
        the machine.
    * - Release 1.0
-     - Not declared, because ``make pnr`` and ``make gatesim`` do not pass.
-       The VERSION register already reads 1.0.
+     - Not declared, because ``make pnr`` does not pass and ``make ci``
+       misses its two-core time. The VERSION register already reads 1.0.
 
 Targets and aims not met
 ------------------------

@@ -148,7 +148,7 @@ check them against their targets on every run.
 | Layout of the estimator's weighted sums (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,244 cells, WC setup +379.1 ps and hold +96.5 ps, BC setup +1,046.9 ps and hold +33.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=accumulate` |
 | Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), no path left out; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
-| Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, the three-channel test fails (X reaches the scheduler once jobs start, cause not found) | `make gatesim` |
+| Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
 
 `make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed in 90.6 minutes
 on two cores (`taskset -c 0,1`, measured on the code before the waiting-records and abort
