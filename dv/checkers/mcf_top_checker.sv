@@ -64,7 +64,7 @@ module mcf_top_checker #(
 
   wire [`MCF_CFG_W-1:0] apply_new = pending_config[apply_channel];
   wire [`MCF_CFG_W-1:0] apply_old = applied_config[apply_channel];
-  wire apply_disable = apply_valid && !apply_new[`MCF_CFG_ENABLE];
+  wire disable_accepted = commit_valid && !commit_config[`MCF_CFG_ENABLE];
   wire apply_resize = apply_valid && apply_new[`MCF_CFG_ENABLE] &&
       apply_new[`MCF_CFG_SIZE] != apply_old[`MCF_CFG_SIZE];
   wire apply_mode = apply_valid && apply_new[`MCF_CFG_ENABLE] &&
@@ -142,11 +142,14 @@ module mcf_top_checker #(
       int phase;
       owner = retention_owner[buffer*CW+:CW];
       cause = '0;
-      if (retention_owned[buffer] && retention_aborted[buffer] && !aborted_before[buffer]) begin
+      // A disable aborts the attempt from its acceptance, two cycles before
+      // its apply reaches the buffer, so its phase is taken at the acceptance
+      if (retention_owned[buffer] && disable_accepted && commit_channel == owner) begin
+        cause[CAUSE_DISABLE] = 1'b1;
+      end else if (retention_owned[buffer] && retention_aborted[buffer] && !aborted_before[buffer]) begin
         if (apply_valid && apply_channel == owner) begin
-          cause[CAUSE_DISABLE] = apply_disable;
-          cause[CAUSE_RESIZE]  = apply_resize;
-          cause[CAUSE_MODE]    = apply_mode;
+          cause[CAUSE_RESIZE] = apply_resize;
+          cause[CAUSE_MODE]   = apply_mode;
         end else begin
           cause[CAUSE_DISABLE] = !channel_enable[owner];
         end
