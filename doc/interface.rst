@@ -441,7 +441,12 @@ ring is needed when a commit enables a disabled channel or changes G. It is
 taken from the free granules at the commit and used from the apply on. The
 old ring drains: it keeps its granules until its last accepted symbol has
 been read, and then returns them (STATUS.DRAINING meanwhile). Both rings
-count against the free granules until then.
+count against the free granules until then. The return follows the read of
+the symbol's last word after a short delay, which can grow while rings of
+other channels return, because the pool takes one return at a time. For a
+commit of another channel checked while that return is under way, the order
+is free: the check sees the granules either still held (MEMORY where they
+are needed) or already free.
 
 A symbol takes space granule by granule as it is written. If it would need a
 granule that still holds unread data, it is discarded as an overrun and its
@@ -767,20 +772,21 @@ gets a buffer.
 
 *Abort.* An attempt is aborted when a commit is applied to its channel, the
 channel is disabled, or a reset comes. A pending analysis job is cancelled
-and ACQ_ABORTED counts. An attempt aborted before its Q = 1 pass started
-runs no analysis job, and one aborted after a split requests no odd pass.
-Nothing of an aborted attempt is written back, also when the abort comes in
-the cycle of the write-back. An estimate already under way is completed
-and discarded. A disable aborts the attempt from the cycle of its
-acceptance on. So an attempt whose write-back or failure would fall in
-that cycle or later writes nothing back (no RESULT, no NCO frequency, no
-ACQ_SUCCESS), counts no failure and counts ACQ_ABORTED instead. There is
-no order-free window here. The buffer stays owned until its analysis job in
-flight has written its last word and the coarse search and the estimator
-have stopped reading it. A commit that applies at a start mark aborts the attempt a few
-cycles after the start-mark beat, so for a write-back within 8 cycles of
-that beat the order is free: either the attempt is aborted, or it is
-written back and the commit then applies to a tracking channel.
+and ACQ_ABORTED counts, except after a reset, which clears every counter. An
+attempt aborted before its Q = 1 pass started runs no analysis job, and one
+aborted after a split requests no odd pass. Nothing of an aborted attempt is
+written back, also when the abort comes in the cycle of the write-back. An
+estimate already under way is completed and discarded. A disable aborts the
+attempt from the cycle of its acceptance on. So an attempt whose write-back
+or failure would fall in that cycle or later writes nothing back (no RESULT,
+no NCO frequency, no ACQ_SUCCESS), counts no failure and counts ACQ_ABORTED
+instead. There is no order-free window here. The buffer stays owned until
+its analysis job in flight has written its last word and the coarse search
+and the estimator have stopped reading it. A commit that applies at a start
+mark aborts the attempt a few cycles after the start-mark beat, so for a
+write-back or a failure within 8 cycles of that beat the order is free:
+either the attempt is aborted, or it is written back (and the commit then
+applies to a tracking channel) or fails.
 
 Tracking
 ~~~~~~~~
