@@ -15,6 +15,10 @@ TIME_MODULUS = 1 << 24
 PHASE_MODULUS = 1 << 32
 OUTPUT_PEAK_MSB = 20
 
+RING_DRAINED = "drained"
+RING_OPEN = "open"
+RING_DRAINING = "draining"
+
 TYPE_DATA = 0
 TYPE_ACQUISITION = 1
 TYPE_TRACKING = 2
@@ -217,10 +221,17 @@ class ExpectedRecord:
     start_count: int
     frequency: int
     ring: int = 0
+    read: bool = False
 
     @property
     def period(self):
         return self.last_cycle - self.start_cycle
+
+    @property
+    def earliest_read(self):
+        """First cycle by whose end the feeder can have read the whole symbol. Its job starts
+        after the last beat at the soonest and reads two samples per cycle."""
+        return self.last_cycle + self.points // 2
 
 
 @dataclass
@@ -323,16 +334,56 @@ class ChannelModel:
     def host_frequency(self, value):
         self.frequency_pending = value & (PHASE_MODULUS - 1)
 
-    def draining(self):
-        """Granules of old rings that still hold a symbol whose record the model has not seen leave.
+    def read_through(self, symbol):
+        """The feeder has read every posted symbol up to this symbol number.
 
-        A symbol is read before its record leaves, so a ring can be counted a little longer than
-        the block counts it. Channels that are not matched exactly post no records, so their old
-        rings look drained at once.
+        Jobs of one channel start oldest first, so reads come in order. The ports do not show
+        a read, but a record's first beat on m_axis shows that its symbol has been read,
+        because no bin leaves before the FFT has taken the whole symbol.
         """
-        unread = {record.ring for record in self.expected}
-        self.draining_rings = {ring: granules for ring, granules in self.draining_rings.items() if ring in unread}
-        return sum(self.draining_rings.values())
+        for index, record in enumerate(self.expected):
+            if record.symbol == symbol:
+                for older in list(self.expected)[: index + 1]:
+                    older.read = True
+                return
+        raise ValueError(f"channel {self.channel}: symbol {symbol} is not waiting")
+
+    def ring_state(self, ring, cycle=None):
+        """RING_DRAINED once the feeder is known to have read every symbol of the ring, and
+        RING_DRAINING while one of them cannot have been read yet. In between the read time
+        is unknown to the model and the state is RING_OPEN. Without a cycle every symbol not
+        known to be read counts as unread.
+        """
+        unread = [record for record in self.expected if record.ring == ring and not record.read]
+        if not unread:
+            return RING_DRAINED
+        if cycle is None or any(record.earliest_read > cycle for record in unread):
+            return RING_DRAINING
+        return RING_OPEN
+
+    def draining(self, cycle=None, open_drained=False):
+        """Granules of old rings that still drain. A ring in RING_OPEN counts as drained with
+        open_drained and as draining otherwise.
+
+        Channels that are not matched record by record post no records, so their old rings
+        look drained at once.
+        """
+        total = 0
+        for ring, granules in list(self.draining_rings.items()):
+            state = self.ring_state(ring, cycle)
+            if state == RING_DRAINED:
+                del self.draining_rings[ring]
+            elif state == RING_DRAINING or not open_drained:
+                total += granules
+        return total
+
+    def own_ring_state(self, cycle=None):
+        """The state of the channel's own draining ring as STATUS.DRAINING reports it."""
+        states = {self.ring_state(ring, cycle) for ring in self.draining_rings}
+        for state in (RING_DRAINING, RING_OPEN):
+            if state in states:
+                return state
+        return RING_DRAINED
 
     def new_ring(self, config):
         return not self.active.enable or config.granules() != self.active.granules()
@@ -502,6 +553,9 @@ class Model:
         model.post(sent)
         return sent
 
+    def read_through(self, channel, symbol):
+        self.channels[channel].read_through(symbol)
+
     def committed_rate(self, skip):
         total = 0
         for c, model in enumerate(self.channels):
@@ -512,10 +566,14 @@ class Model:
             total += max(active, pending)
         return total
 
-    def used_granules(self, skip_draining=None):
+    def total_rate(self):
+        """TOTAL_RATE: every channel counted as the RATE check counts the other channels."""
+        return self.committed_rate(skip=None)
+
+    def used_granules(self, skip_draining=None, cycle=None, open_drained=False):
         """Granules held by active rings, by the new rings of pending commits and by old rings
         that still drain. skip_draining leaves out one channel's old ring, which its own caller
-        has declared drained."""
+        has declared drained. cycle and open_drained are as in ChannelModel.draining()."""
         used = 0
         for c, model in enumerate(self.channels):
             if model.active.enable:
@@ -523,17 +581,26 @@ class Model:
             if model.pending is not None and model.new_ring(model.pending):
                 used += model.pending.granules()
             if c != skip_draining:
-                used += model.draining()
+                used += model.draining(cycle, open_drained)
         return used
 
     def free_granules(self):
         return self.total_granules - self.used_granules()
 
-    def check(self, channel, config, draining=False):
+    def free_granule_bounds(self, cycle):
+        """(lowest, highest) FREE_GRANULES that the specification allows at cycle, which differ
+        while an old ring's last read time is open."""
+        return (
+            self.total_granules - self.used_granules(cycle=cycle),
+            self.total_granules - self.used_granules(cycle=cycle, open_drained=True),
+        )
+
+    def check(self, channel, config, draining=False, cycle=None, open_drained=False):
         """Reason of a commit, in the order of the specification's checks, without taking it.
 
         draining says whether the channel's own old ring still drains, which the testbench knows
-        from its stimulus better than the model does.
+        from its stimulus better than the model does. Other channels' old rings count until
+        their symbols are known to be read, or, with a cycle, as ChannelModel.draining() says.
         """
         model = self.channels[channel]
         if not config.enable:
@@ -549,14 +616,41 @@ class Model:
         new_ring = model.new_ring(config)
         if new_ring and draining:
             return REASON_DRAINING
-        if new_ring and config.granules() > self.total_granules - self.used_granules(skip_draining=channel):
+        used = self.used_granules(skip_draining=channel, cycle=cycle, open_drained=open_drained)
+        if new_ring and config.granules() > self.total_granules - used:
             return REASON_MEMORY
         return REASON_NONE
 
-    def commit(self, channel, config, cycle, draining=False):
-        """Check a commit as the register block does and apply or hold it; returns the reason."""
+    def check_outcomes(self, channel, config, cycle, draining=None):
+        """Every reason that the specification allows for a commit checked at cycle.
+
+        An old ring returns its granules when the feeder has read its last symbol, which the
+        model knows only from read_through() or the record leaving. While that read is open,
+        both ways are tried. draining=None takes the channel's own old ring from the model too.
+        """
+        if draining is None:
+            state = self.channels[channel].own_ring_state(cycle)
+            own = {True} if state == RING_DRAINING else {False} if state == RING_DRAINED else {True, False}
+        else:
+            own = {bool(draining)}
+        return {
+            self.check(channel, config, flag, cycle, open_drained)
+            for flag in own
+            for open_drained in (False, True)
+        }
+
+    def commit(self, channel, config, cycle, draining=False, seen=None):
+        """Check a commit as the register block does and apply or hold it; returns the reason.
+
+        With seen, the block's own reason is taken if check_outcomes() allows it at cycle, so
+        that the model follows the block through a read time it cannot know. A reason that is
+        not allowed is not taken, and the model's reason with every open read still unread is
+        returned instead.
+        """
         model = self.channels[channel]
-        reason = self.check(channel, config, draining)
+        reason = self.check(channel, config, bool(draining))
+        if seen is not None and seen in self.check_outcomes(channel, config, cycle, draining):
+            reason = seen
         if reason != REASON_NONE:
             return reason
         if not config.enable:

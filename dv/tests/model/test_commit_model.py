@@ -88,13 +88,97 @@ def test_old_ring_counts_until_its_last_record_leaves():
     assert model.free_granules() == 320 - 15 * RING_2048 - small
 
 
+def resized_behind_a_long_record():
+    """Channel 0 resized from 2,048 to 256 points at a tracking mark, with its last 2,048-point
+    symbol still unread in the old ring, and channel 1 resized to 1,024 points. Returns the
+    model and the first cycle in which the old ring's last read can be complete."""
+    model = full_memory_model()
+    cycle = send_symbol(model, 0, 10, points=2048)
+    assert model.commit(0, config(size=0), cycle) == mm.REASON_NONE
+    send_symbol(model, 0, cycle + 8, kind=mm.TYPE_TRACKING)
+    assert model.commit(1, config(size=2), cycle + 600) == mm.REASON_NONE
+    old = model.channels[0].expected[0]
+    assert old.points == 2048 and model.channels[0].ring_state(old.ring) == mm.RING_DRAINING
+    return model, old.earliest_read
+
+
+def test_old_ring_returns_at_its_last_read():
+    model, read = resized_behind_a_long_record()
+    small = config(size=0).granules()
+    held = 320 - 15 * RING_2048 - small - RING_1024
+    assert model.free_granules() == held - RING_2048
+
+    # Channel 2 needs 14 granules, 13 are free while the old ring drains and 31 after
+    assert model.check_outcomes(2, config(size=2), read - 1) == {mm.REASON_MEMORY}
+    assert model.check_outcomes(2, config(size=2), read) == {mm.REASON_MEMORY, mm.REASON_NONE}
+    assert model.free_granule_bounds(read - 1) == (held - RING_2048, held - RING_2048)
+    assert model.free_granule_bounds(read) == (held - RING_2048, held)
+
+    # Read, but the record has not left yet
+    model.read_through(0, 0)
+    assert len(model.channels[0].expected) == 2
+    assert model.check(2, config(size=2)) == mm.REASON_NONE
+    assert model.check_outcomes(2, config(size=2), read + 1) == {mm.REASON_NONE}
+    assert model.free_granules() == held
+
+
+def test_commit_in_the_open_read_window_follows_the_block():
+    model, read = resized_behind_a_long_record()
+    free = model.free_granule_bounds(read + 50)[1]
+    assert model.commit(2, config(size=2), read + 50, seen=mm.REASON_NONE) == mm.REASON_NONE
+    assert model.channels[2].pending is not None
+    assert model.free_granule_bounds(read + 50)[1] == free - RING_1024
+
+    # Before the earliest read the block must still find the ring held
+    model, read = resized_behind_a_long_record()
+    assert model.commit(2, config(size=2), read - 1, seen=mm.REASON_NONE) == mm.REASON_MEMORY
+    assert model.channels[2].pending is None
+
+
+def test_own_ring_drains_until_its_last_read():
+    model, read = resized_behind_a_long_record()
+    wider = config(size=1)
+    assert model.check_outcomes(0, wider, read - 1) == {mm.REASON_DRAINING}
+    assert model.check_outcomes(0, wider, read) == {mm.REASON_DRAINING, mm.REASON_NONE}
+    assert model.channels[0].own_ring_state(read) == mm.RING_OPEN
+
+    # A commit of the same ring size needs no new ring, so the old one does not matter
+    assert model.check_outcomes(0, config(size=0, order=2), read - 1) == {mm.REASON_NONE}
+
+    model.read_through(0, 0)
+    assert model.channels[0].own_ring_state(read - 1) == mm.RING_DRAINED
+    assert model.check_outcomes(0, wider, read - 1) == {mm.REASON_NONE}
+
+
+def test_reads_come_in_order():
+    model = mm.Model()
+    model.commit(0, config(size=0), 0)
+    cycle = send_symbol(model, 0, 10)
+    send_symbol(model, 0, cycle)
+    model.read_through(0, 1)
+    assert all(record.read for record in model.channels[0].expected)
+    with pytest.raises(ValueError):
+        model.read_through(0, 2)
+
+
 def test_disabled_channel_keeps_its_ring_until_read():
     model = full_memory_model()
     send_symbol(model, 3, 10, points=2048)
     assert model.commit(3, config(enable=False), 9000) == mm.REASON_NONE
     assert model.free_granules() == 320 - 16 * RING_2048
-    model.channels[3].expected.clear()
+    assert model.channels[3].own_ring_state(9000) == mm.RING_OPEN
+    assert model.check_outcomes(3, config(size=3), 9000) == {mm.REASON_DRAINING, mm.REASON_NONE}
+    model.read_through(3, 0)
     assert model.free_granules() == 320 - 15 * RING_2048
+    assert model.check_outcomes(3, config(size=3), 9000) == {mm.REASON_NONE}
+
+
+def test_total_rate_counts_pending_increases():
+    model = mm.Model()
+    model.commit(0, config(rate=8192), 0)
+    model.commit(1, config(rate=4096), 0)
+    model.commit(1, config(rate=12288), 0)
+    assert model.total_rate() == 8192 + 12288
 
 
 # Rates of pending commits
