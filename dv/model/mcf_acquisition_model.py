@@ -376,11 +376,47 @@ def delta_from_word(word, shift, q, size_code):
 
 
 # Channel state and counters
+ENDED = "ended"
+ABORTED = "aborted"
+
+# Cycles after a start-mark beat in which a write-back and the apply of a commit at that
+# mark may land in either order
+MARK_ORDER_FREE = 8
+
+
+def abort_outcomes(end_cycle, abort_cycle, at_mark=False):
+    """Whether an attempt that ends (writes back or fails) in end_cycle met an abort.
+
+    A disable aborts from the cycle of its acceptance (abort_cycle) on, with no order-free
+    window. A commit applied at a start mark (abort_cycle is the beat's cycle) leaves the
+    order free for an end within MARK_ORDER_FREE cycles after the beat.
+    """
+    if end_cycle < abort_cycle:
+        return {ENDED}
+    if at_mark and end_cycle <= abort_cycle + MARK_ORDER_FREE:
+        return {ENDED, ABORTED}
+    return {ABORTED}
+
+
+@dataclass
+class AttemptEnd:
+    """An attempt that ended in a known cycle, kept until no disable can meet it any more."""
+
+    result: AcquisitionResult
+    cycle: int
+    state: int
+    epoch: int
+    frequency: int
+
+
 class AcquisitionChannel:
     """State, epoch and acquisition counters of one channel.
 
     Which pilots get a retention buffer depends on the block's timing, so the caller says
-    whether each acquisition pilot that started was granted one or skipped.
+    whether each acquisition pilot that started was granted one or skipped. The caller may
+    also give the cycle in which an attempt ended and the cycle in which a disable was
+    accepted, in either order, and an end in or after that acceptance then counts
+    ACQ_ABORTED alone.
     """
 
     def __init__(self):
@@ -390,14 +426,31 @@ class AcquisitionChannel:
         self.epoch = 0
         self.attempt = False
         self.frequency = None
-        self.counters = {k: 0 for k in (mm.ACQ_SKIPPED, mm.ACQ_SUCCESS, mm.ACQ_NO_PILOT, mm.ACQ_SPLIT, mm.ACQ_ABORTED)}
+        self.tallies = {k: 0 for k in (mm.ACQ_SKIPPED, mm.ACQ_SUCCESS, mm.ACQ_NO_PILOT, mm.ACQ_SPLIT, mm.ACQ_ABORTED)}
         self.results = []
+        self.last_end = None
+        self.cut_cycle = None
 
-    def count(self, index):
-        self.counters[index] = min(mm.COUNTER_MAX, self.counters[index] + 1)
+    @property
+    def counters(self):
+        return {index: min(mm.COUNTER_MAX, value) for index, value in self.tallies.items()}
 
-    def apply(self, enable, mode):
-        """A commit is applied (at once for a disable or an enable, else at a pilot start mark)."""
+    def count(self, index, step=1):
+        self.tallies[index] += step
+
+    def reset(self):
+        """A reset of the block: the attempt is gone and every counter reads 0."""
+        self.__init__()
+
+    def apply(self, enable, mode, cycle=None):
+        """A commit is applied (at once for a disable or an enable, else at a pilot start mark).
+        For a disable, cycle is the cycle of its acceptance."""
+        if not enable and cycle is not None:
+            if self.attempt:
+                self.cut_cycle = cycle
+            elif self.last_end is not None and self.last_end.cycle >= cycle:
+                self._undo_end()
+        self.last_end = None
         if self.attempt:
             self.attempt = False
             self.count(mm.ACQ_ABORTED)
@@ -426,10 +479,28 @@ class AcquisitionChannel:
             self.count(mm.ACQ_SKIPPED)
             return False
         self.attempt = True
+        self.last_end = None
+        self.cut_cycle = None
         return True
 
-    def finish(self, result):
-        """The attempt in progress ends with result (an AcquisitionResult)."""
+    def finish(self, result, cycle=None):
+        """The attempt in progress ends with result (an AcquisitionResult) in cycle, the cycle
+        of its write-back or failure."""
+        if not self.attempt and self.cut_cycle is not None and cycle is not None:
+            cut, self.cut_cycle = self.cut_cycle, None
+            if cycle >= cut:
+                return
+            # It ended before the disable, which then found no attempt
+            self.count(mm.ACQ_ABORTED, -1)
+            state = self.state
+            self._end(result)
+            self.state = state
+            return
+        if cycle is not None:
+            self.last_end = AttemptEnd(result, cycle, self.state, self.epoch, self.frequency)
+        self._end(result)
+
+    def _end(self, result):
         self.attempt = False
         self.results.append(result)
         if result.outcome == SUCCESS:
@@ -442,8 +513,20 @@ class AcquisitionChannel:
         else:
             self.count(mm.ACQ_NO_PILOT)
 
+    def _undo_end(self):
+        """The disable was accepted in or before the end's cycle, so the attempt counts
+        ACQ_ABORTED and nothing of its end stands."""
+        end = self.last_end
+        self.results = [result for result in self.results if result is not end.result]
+        outcome = {SUCCESS: mm.ACQ_SUCCESS, SPLIT: mm.ACQ_SPLIT}.get(end.result.outcome, mm.ACQ_NO_PILOT)
+        self.count(outcome, -1)
+        self.state = end.state
+        self.epoch = end.epoch
+        self.frequency = end.frequency
+        self.attempt = True
+
     def abort(self):
-        """Disable or reset while an attempt runs."""
+        """Disable while an attempt runs, with no cycles known."""
         if self.attempt:
             self.attempt = False
             self.count(mm.ACQ_ABORTED)

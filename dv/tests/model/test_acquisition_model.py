@@ -299,3 +299,94 @@ def test_doubled_range_reaches_one_bin_further():
         assert abs(result.offset - offset) < 1e-3
     search = am.coarse_search(am.grid_spectrum(tone_pilot(256, positions, 8.45), True), config, 2)
     assert set(search.correlation) == set(range(-18, 19))
+
+
+# Ends that meet a disable
+ACQ_COUNTS = (mm.ACQ_SUCCESS, mm.ACQ_NO_PILOT, mm.ACQ_SPLIT, mm.ACQ_ABORTED)
+
+
+def running_attempt(earlier_success=None):
+    channel = am.AcquisitionChannel()
+    channel.apply(True, 1)
+    if earlier_success is not None:
+        assert channel.pilot_started(True)
+        channel.finish(am.AcquisitionResult(outcome=am.SUCCESS, frequency=earlier_success), 50)
+        channel.apply(True, 0)
+        channel.apply(True, 1)
+    assert channel.pilot_started(True)
+    return channel
+
+
+def counts(channel):
+    return {index: channel.counters[index] for index in ACQ_COUNTS if channel.counters[index]}
+
+
+def test_abort_rule():
+    assert am.abort_outcomes(99, 100) == {am.ENDED}
+    assert am.abort_outcomes(100, 100) == {am.ABORTED}
+    assert am.abort_outcomes(101, 100) == {am.ABORTED}
+    assert am.abort_outcomes(99, 100, at_mark=True) == {am.ENDED}
+    assert am.abort_outcomes(108, 100, at_mark=True) == {am.ENDED, am.ABORTED}
+    assert am.abort_outcomes(109, 100, at_mark=True) == {am.ABORTED}
+
+
+@pytest.mark.parametrize("outcome, counter", [(am.NO_PILOT, mm.ACQ_NO_PILOT), (am.SPLIT, mm.ACQ_SPLIT)])
+@pytest.mark.parametrize("end_first", [True, False])
+@pytest.mark.parametrize("distance", [-1, 0, 1, 5])
+def test_failure_against_a_disable(outcome, counter, end_first, distance):
+    """A failure in cycle 100 and a disable accepted in 100 - distance, told in either order."""
+    channel = running_attempt()
+    if end_first:
+        channel.finish(am.AcquisitionResult(outcome=outcome), 100)
+        channel.apply(False, 1, 100 - distance)
+    else:
+        channel.apply(False, 1, 100 - distance)
+        channel.finish(am.AcquisitionResult(outcome=outcome), 100)
+    wanted = counter if distance < 0 else mm.ACQ_ABORTED
+    assert counts(channel) == {wanted: 1}
+    assert channel.state == am.STATE_HOST and not channel.attempt
+
+
+@pytest.mark.parametrize("end_first", [True, False])
+@pytest.mark.parametrize("distance", [-1, 0, 1])
+def test_write_back_against_a_disable(end_first, distance):
+    channel = running_attempt(earlier_success=1111)
+    epoch = channel.epoch
+    result = am.AcquisitionResult(outcome=am.SUCCESS, frequency=2222)
+    if end_first:
+        channel.finish(result, 200)
+        channel.apply(False, 1, 200 - distance)
+    else:
+        channel.apply(False, 1, 200 - distance)
+        channel.finish(result, 200)
+    written_back = distance < 0
+    assert counts(channel) == {mm.ACQ_SUCCESS: 1 + written_back, **({} if written_back else {mm.ACQ_ABORTED: 1})}
+    assert channel.frequency == (2222 if written_back else 1111)
+    assert channel.epoch == epoch + 1 + written_back
+    assert channel.state == am.STATE_HOST
+    assert (channel.results[-1] is result) == written_back
+
+
+def test_disable_far_from_the_end():
+    # An attempt that ended long before the disable keeps its outcome
+    channel = running_attempt()
+    channel.finish(am.AcquisitionResult(outcome=am.NO_PILOT), 100)
+    assert channel.pilot_started(True)
+    channel.apply(False, 1, 300)
+    assert counts(channel) == {mm.ACQ_NO_PILOT: 1, mm.ACQ_ABORTED: 1}
+
+    # An aborted attempt that never ends is aborted all the same
+    channel = running_attempt()
+    channel.apply(False, 1, 300)
+    channel.apply(True, 1)
+    assert channel.pilot_started(True)
+    channel.finish(am.AcquisitionResult(outcome=am.SPLIT), 900)
+    assert counts(channel) == {mm.ACQ_SPLIT: 1, mm.ACQ_ABORTED: 1}
+
+
+def test_reset_clears_the_counters():
+    channel = running_attempt()
+    channel.apply(True, 1)
+    assert channel.counters[mm.ACQ_ABORTED] == 1
+    channel.reset()
+    assert counts(channel) == {} and channel.state == am.STATE_HOST and not channel.attempt
