@@ -55,6 +55,20 @@ COUNTERS = 18
 COUNTER_MAX = 0xFFFF
 ERROR_COUNTERS = (0, 1, 2, 3, 4, 5, 6, 9, 10, 12, 13, 14, 15, 16, 17)
 
+# EVENT bits
+EVENT_COMMIT_ACCEPTED = 1 << 0
+EVENT_COMMIT_REJECTED = 1 << 1
+EVENT_ACQ_DONE = 1 << 2
+EVENT_ACQ_FAILED = 1 << 3
+EVENT_LOCKED = 1 << 4
+EVENT_LOCK_LOST = 1 << 5
+EVENT_ERROR = 1 << 6
+EVENT_BITS = 7
+
+# Cycles from an event's own cycle to its EVENT bit, and from a read's sample cycle to RVALID
+EVENT_DELAY = 3
+READ_SAMPLE_DELAY = 2
+
 
 def size_points(size_code):
     return 256 << size_code
@@ -257,6 +271,7 @@ class ChannelModel:
         self.active = ChannelConfig()
         self.pending = None
         self.counters = [0] * COUNTERS
+        self.events = 0
         self.expected = deque()
         self.sent = []
         self.sample_count = 0
@@ -289,6 +304,8 @@ class ChannelModel:
 
     def count(self, index):
         self.counters[index] = min(COUNTER_MAX, self.counters[index] + 1)
+        if index in ERROR_COUNTERS:
+            self.events |= EVENT_ERROR
 
     # Configuration
     def apply(self, config, cycle):
@@ -651,6 +668,7 @@ class Model:
         reason = self.check(channel, config, bool(draining))
         if seen is not None and seen in self.check_outcomes(channel, config, cycle, draining):
             reason = seen
+        model.events |= EVENT_COMMIT_ACCEPTED if reason == REASON_NONE else EVENT_COMMIT_REJECTED
         if reason != REASON_NONE:
             return reason
         if not config.enable:
@@ -667,6 +685,8 @@ class Model:
         self.channels[channel].credits = value & 0xFF
 
     def credit_transfer(self, channel, count):
+        if channel >= self.num_channels:
+            return
         model = self.channels[channel]
         total = model.credits + count
         if total > 255:
@@ -678,3 +698,78 @@ class Model:
         model = self.channels[channel]
         model.count(RECORD_SENT)
         model.credits = max(0, model.credits - 1)
+
+
+class EventTimeline:
+    """EVENT bits, IRQ_ENABLE, IRQ_STATUS and irq by cycle, for a testbench that knows when
+    each event happened.
+
+    A level in cycle t is the value held in that period. A hardware set is given by the cycle
+    in which the bit reads 1, a host write by the cycle in which its BVALID rises, and a set
+    wins over a clear in the same cycle.
+    """
+
+    def __init__(self, num_channels=NUM_CHANNELS):
+        self.num_channels = num_channels
+        self.sets = {}
+        self.clears = {}
+        self.enables = [(0, 0)]
+        self.reset_end = None
+
+    def set_bits(self, channel, bits, cycle):
+        for bit in range(EVENT_BITS):
+            if bits >> bit & 1:
+                self.sets.setdefault((channel, bit), []).append(cycle)
+
+    def set_after(self, channel, bits, event_cycle):
+        """A set for an event with a cycle of its own (A, B, F or D)."""
+        self.set_bits(channel, bits, event_cycle + EVENT_DELAY)
+
+    def clear_write(self, channel, bits, bvalid_cycle):
+        for bit in range(EVENT_BITS):
+            if bits >> bit & 1:
+                self.clears.setdefault((channel, bit), []).append(bvalid_cycle)
+
+    def enable_write(self, value, bvalid_cycle):
+        self.enables.append((bvalid_cycle, value & ((1 << EVENT_BITS) - 1)))
+        self.enables.sort(key=lambda change: change[0])
+
+    def reset(self, last_cycle):
+        """rst_n is low up to last_cycle. Every bit and enable holds its reset value after it."""
+        self.sets = {}
+        self.clears = {}
+        self.enables = [(0, 0)]
+        self.reset_end = last_cycle
+
+    def _valid(self, cycle):
+        if self.reset_end is not None and cycle <= self.reset_end:
+            raise ValueError(f"cycle {cycle} is not after the reset ending in {self.reset_end}")
+
+    def event(self, channel, cycle):
+        """EVENT of the channel in cycle."""
+        self._valid(cycle)
+        value = 0
+        for bit in range(EVENT_BITS):
+            set_cycles = [t for t in self.sets.get((channel, bit), []) if t <= cycle]
+            clear_cycles = [t for t in self.clears.get((channel, bit), []) if t <= cycle]
+            if set_cycles and (not clear_cycles or max(set_cycles) >= max(clear_cycles)):
+                value |= 1 << bit
+        return value
+
+    def enable(self, cycle):
+        return [value for start, value in self.enables if start <= cycle][-1]
+
+    def irq_status(self, cycle):
+        enable = self.enable(cycle)
+        return sum(1 << c for c in range(self.num_channels) if self.event(c, cycle) & enable)
+
+    def irq(self, cycle):
+        """irq is registered, so it shows IRQ_STATUS of the cycle before, and it is low during
+        a reset and in the first cycle after."""
+        if self.reset_end is not None and cycle <= self.reset_end + 1:
+            return 0
+        return int(self.irq_status(cycle - 1) != 0)
+
+    def read_event(self, channel, rvalid_cycle):
+        """EVENT as a read returns it, from its sample cycle two cycles before RVALID."""
+        return self.event(channel, rvalid_cycle - READ_SAMPLE_DELAY)

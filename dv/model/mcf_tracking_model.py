@@ -11,13 +11,16 @@ STATE_ACQUIRING = 1
 STATE_TRACKING = 2
 STATE_LOCKED = 3
 
-EVENT_COMMIT_ACCEPTED = 1 << 0
-EVENT_COMMIT_REJECTED = 1 << 1
-EVENT_ACQ_DONE = 1 << 2
-EVENT_ACQ_FAILED = 1 << 3
-EVENT_LOCKED = 1 << 4
-EVENT_LOCK_LOST = 1 << 5
-EVENT_ERROR = 1 << 6
+EVENT_COMMIT_ACCEPTED = mm.EVENT_COMMIT_ACCEPTED
+EVENT_COMMIT_REJECTED = mm.EVENT_COMMIT_REJECTED
+EVENT_ACQ_DONE = mm.EVENT_ACQ_DONE
+EVENT_ACQ_FAILED = mm.EVENT_ACQ_FAILED
+EVENT_LOCKED = mm.EVENT_LOCKED
+EVENT_LOCK_LOST = mm.EVENT_LOCK_LOST
+EVENT_ERROR = mm.EVENT_ERROR
+
+# Error counters among the names that ChannelState counts
+ERROR_NAMES = ("STALE_EPOCH", "STALE_GENERATION", "LOCK_LOSS")
 
 FRACTION_BITS = 17
 WORD = 1 << 32
@@ -337,6 +340,8 @@ class ChannelState:
 
     def count(self, name):
         self.counters[name] = self.counters.get(name, 0) + 1
+        if name in ERROR_NAMES:
+            self.events |= EVENT_ERROR
 
     def apply(self, enable, mode):
         self.generation += 1
