@@ -643,7 +643,9 @@ class Model:
 
         An old ring returns its granules when the feeder has read its last symbol, which the
         model knows only from read_through() or the record leaving. While that read is open,
-        both ways are tried. draining=None takes the channel's own old ring from the model too.
+        both ways are tried. A check can take up to 64 cycles, so cycle should be the last one
+        it may take (the cycle in which STATUS.CHECKING falls will do). draining=None takes the
+        channel's own old ring from the model too.
         """
         if draining is None:
             state = self.channels[channel].own_ring_state(cycle)
@@ -680,6 +682,12 @@ class Model:
         else:
             model.pending = replace(config)
         return REASON_NONE
+
+    def clear_counters(self):
+        """COUNTER_CLEAR. It wins over a count in the same cycle, so call it after those counts.
+        EVENT bits set by the counts stay."""
+        for model in self.channels:
+            model.counters = [0] * COUNTERS
 
     def credit_load(self, channel, value):
         self.channels[channel].credits = value & 0xFF

@@ -98,6 +98,14 @@ def test_error_bit_of_a_saturated_counter():
     assert channel.counters[mm.DROP_IDLE] == mm.COUNTER_MAX and channel.events & mm.EVENT_ERROR
 
 
+def test_counter_clear_keeps_the_events():
+    model = mm.Model()
+    model.beat(5, 0, 0, 0)
+    model.clear_counters()
+    assert model.channels[0].counters[mm.DROP_DISABLED] == 0
+    assert model.channels[0].events == mm.EVENT_ERROR
+
+
 def test_stale_counts_set_error():
     state = tm.ChannelState(state=tm.STATE_TRACKING, mode=1, enabled=True)
     record = (state.generation, state.epoch)
