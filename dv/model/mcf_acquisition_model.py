@@ -456,7 +456,7 @@ class AcquisitionChannel:
             self.count(mm.ACQ_ABORTED)
         was_auto = self.enabled and self.mode == 1
         if not enable:
-            if self.enabled and self.mode == 1:
+            if mode != self.mode:
                 self.epoch += 1
             self.enabled = False
             self.mode = mode

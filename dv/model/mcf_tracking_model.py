@@ -345,7 +345,7 @@ class ChannelState:
 
     def apply(self, enable, mode):
         self.generation += 1
-        if enable and (not self.enabled or mode != self.mode):
+        if (enable and not self.enabled) or mode != self.mode:
             self.epoch += 1
         if not enable:
             self.state = STATE_HOST

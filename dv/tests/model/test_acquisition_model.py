@@ -362,7 +362,8 @@ def test_write_back_against_a_disable(end_first, distance):
     written_back = distance < 0
     assert counts(channel) == {mm.ACQ_SUCCESS: 1 + written_back, **({} if written_back else {mm.ACQ_ABORTED: 1})}
     assert channel.frequency == (2222 if written_back else 1111)
-    assert channel.epoch == epoch + 1 + written_back
+    # The disable keeps MODE = 1, so only the write-back raises the epoch
+    assert channel.epoch == epoch + written_back
     assert channel.state == am.STATE_HOST
     assert (channel.results[-1] is result) == written_back
 
@@ -382,6 +383,14 @@ def test_disable_far_from_the_end():
     assert channel.pilot_started(True)
     channel.finish(am.AcquisitionResult(outcome=am.SPLIT), 900)
     assert counts(channel) == {mm.ACQ_SPLIT: 1, mm.ACQ_ABORTED: 1}
+
+
+@pytest.mark.parametrize("mode, raised", [(0, 1), (1, 0)])
+def test_disable_raises_the_epoch_on_a_mode_change(mode, raised):
+    channel = running_attempt()
+    epoch = channel.epoch
+    channel.apply(False, mode)
+    assert channel.epoch == epoch + raised
 
 
 def test_reset_clears_the_counters():

@@ -34,3 +34,11 @@ def test_epoch_alone_gives_stale_epoch(raises):
     for _ in range(raises):
         state.write_back()
     assert state.estimate_verdict(*record) == "stale_epoch"
+
+
+@pytest.mark.parametrize("mode, raised", [(0, 1), (1, 0)])
+def test_disable_raises_the_epoch_on_a_mode_change(mode, raised):
+    state = tm.ChannelState(state=tm.STATE_LOCKED, mode=1, enabled=True)
+    epoch = state.epoch
+    state.apply(False, mode)
+    assert state.epoch == epoch + raised and state.state == tm.STATE_HOST
