@@ -15,6 +15,10 @@ TIME_MODULUS = 1 << 24
 PHASE_MODULUS = 1 << 32
 OUTPUT_PEAK_MSB = 20
 
+RING_DRAINED = "drained"
+RING_OPEN = "open"
+RING_DRAINING = "draining"
+
 TYPE_DATA = 0
 TYPE_ACQUISITION = 1
 TYPE_TRACKING = 2
@@ -50,6 +54,20 @@ LOCK_LOSS = 17
 COUNTERS = 18
 COUNTER_MAX = 0xFFFF
 ERROR_COUNTERS = (0, 1, 2, 3, 4, 5, 6, 9, 10, 12, 13, 14, 15, 16, 17)
+
+# EVENT bits
+EVENT_COMMIT_ACCEPTED = 1 << 0
+EVENT_COMMIT_REJECTED = 1 << 1
+EVENT_ACQ_DONE = 1 << 2
+EVENT_ACQ_FAILED = 1 << 3
+EVENT_LOCKED = 1 << 4
+EVENT_LOCK_LOST = 1 << 5
+EVENT_ERROR = 1 << 6
+EVENT_BITS = 7
+
+# Cycles from an event's own cycle to its EVENT bit, and from a read's sample cycle to RVALID
+EVENT_DELAY = 3
+READ_SAMPLE_DELAY = 2
 
 
 def size_points(size_code):
@@ -217,10 +235,17 @@ class ExpectedRecord:
     start_count: int
     frequency: int
     ring: int = 0
+    read: bool = False
 
     @property
     def period(self):
         return self.last_cycle - self.start_cycle
+
+    @property
+    def earliest_read(self):
+        """First cycle by whose end the feeder can have read the whole symbol. Its job starts
+        after the last beat at the soonest and reads two samples per cycle."""
+        return self.last_cycle + self.points // 2
 
 
 @dataclass
@@ -246,6 +271,7 @@ class ChannelModel:
         self.active = ChannelConfig()
         self.pending = None
         self.counters = [0] * COUNTERS
+        self.events = 0
         self.expected = deque()
         self.sent = []
         self.sample_count = 0
@@ -278,6 +304,8 @@ class ChannelModel:
 
     def count(self, index):
         self.counters[index] = min(COUNTER_MAX, self.counters[index] + 1)
+        if index in ERROR_COUNTERS:
+            self.events |= EVENT_ERROR
 
     # Configuration
     def apply(self, config, cycle):
@@ -323,16 +351,56 @@ class ChannelModel:
     def host_frequency(self, value):
         self.frequency_pending = value & (PHASE_MODULUS - 1)
 
-    def draining(self):
-        """Granules of old rings that still hold a symbol whose record the model has not seen leave.
+    def read_through(self, symbol):
+        """The feeder has read every posted symbol up to this symbol number.
 
-        A symbol is read before its record leaves, so a ring can be counted a little longer than
-        the block counts it. Channels that are not matched exactly post no records, so their old
-        rings look drained at once.
+        Jobs of one channel start oldest first, so reads come in order. The ports do not show
+        a read, but a record's first beat on m_axis shows that its symbol has been read,
+        because no bin leaves before the FFT has taken the whole symbol.
         """
-        unread = {record.ring for record in self.expected}
-        self.draining_rings = {ring: granules for ring, granules in self.draining_rings.items() if ring in unread}
-        return sum(self.draining_rings.values())
+        for index, record in enumerate(self.expected):
+            if record.symbol == symbol:
+                for older in list(self.expected)[: index + 1]:
+                    older.read = True
+                return
+        raise ValueError(f"channel {self.channel}: symbol {symbol} is not waiting")
+
+    def ring_state(self, ring, cycle=None):
+        """RING_DRAINED once the feeder is known to have read every symbol of the ring, and
+        RING_DRAINING while one of them cannot have been read yet. In between the read time
+        is unknown to the model and the state is RING_OPEN. Without a cycle every symbol not
+        known to be read counts as unread.
+        """
+        unread = [record for record in self.expected if record.ring == ring and not record.read]
+        if not unread:
+            return RING_DRAINED
+        if cycle is None or any(record.earliest_read > cycle for record in unread):
+            return RING_DRAINING
+        return RING_OPEN
+
+    def draining(self, cycle=None, open_drained=False):
+        """Granules of old rings that still drain. A ring in RING_OPEN counts as drained with
+        open_drained and as draining otherwise.
+
+        Channels that are not matched record by record post no records, so their old rings
+        look drained at once.
+        """
+        total = 0
+        for ring, granules in list(self.draining_rings.items()):
+            state = self.ring_state(ring, cycle)
+            if state == RING_DRAINED:
+                del self.draining_rings[ring]
+            elif state == RING_DRAINING or not open_drained:
+                total += granules
+        return total
+
+    def own_ring_state(self, cycle=None):
+        """The state of the channel's own draining ring as STATUS.DRAINING reports it."""
+        states = {self.ring_state(ring, cycle) for ring in self.draining_rings}
+        for state in (RING_DRAINING, RING_OPEN):
+            if state in states:
+                return state
+        return RING_DRAINED
 
     def new_ring(self, config):
         return not self.active.enable or config.granules() != self.active.granules()
@@ -502,6 +570,9 @@ class Model:
         model.post(sent)
         return sent
 
+    def read_through(self, channel, symbol):
+        self.channels[channel].read_through(symbol)
+
     def committed_rate(self, skip):
         total = 0
         for c, model in enumerate(self.channels):
@@ -512,10 +583,14 @@ class Model:
             total += max(active, pending)
         return total
 
-    def used_granules(self, skip_draining=None):
+    def total_rate(self):
+        """TOTAL_RATE: every channel counted as the RATE check counts the other channels."""
+        return self.committed_rate(skip=None)
+
+    def used_granules(self, skip_draining=None, cycle=None, open_drained=False):
         """Granules held by active rings, by the new rings of pending commits and by old rings
         that still drain. skip_draining leaves out one channel's old ring, which its own caller
-        has declared drained."""
+        has declared drained. cycle and open_drained are as in ChannelModel.draining()."""
         used = 0
         for c, model in enumerate(self.channels):
             if model.active.enable:
@@ -523,17 +598,26 @@ class Model:
             if model.pending is not None and model.new_ring(model.pending):
                 used += model.pending.granules()
             if c != skip_draining:
-                used += model.draining()
+                used += model.draining(cycle, open_drained)
         return used
 
     def free_granules(self):
         return self.total_granules - self.used_granules()
 
-    def check(self, channel, config, draining=False):
+    def free_granule_bounds(self, cycle):
+        """(lowest, highest) FREE_GRANULES that the specification allows at cycle, which differ
+        while an old ring's last read time is open."""
+        return (
+            self.total_granules - self.used_granules(cycle=cycle),
+            self.total_granules - self.used_granules(cycle=cycle, open_drained=True),
+        )
+
+    def check(self, channel, config, draining=False, cycle=None, open_drained=False):
         """Reason of a commit, in the order of the specification's checks, without taking it.
 
         draining says whether the channel's own old ring still drains, which the testbench knows
-        from its stimulus better than the model does.
+        from its stimulus better than the model does. Other channels' old rings count until
+        their symbols are known to be read, or, with a cycle, as ChannelModel.draining() says.
         """
         model = self.channels[channel]
         if not config.enable:
@@ -549,14 +633,44 @@ class Model:
         new_ring = model.new_ring(config)
         if new_ring and draining:
             return REASON_DRAINING
-        if new_ring and config.granules() > self.total_granules - self.used_granules(skip_draining=channel):
+        used = self.used_granules(skip_draining=channel, cycle=cycle, open_drained=open_drained)
+        if new_ring and config.granules() > self.total_granules - used:
             return REASON_MEMORY
         return REASON_NONE
 
-    def commit(self, channel, config, cycle, draining=False):
-        """Check a commit as the register block does and apply or hold it; returns the reason."""
+    def check_outcomes(self, channel, config, cycle, draining=None):
+        """Every reason that the specification allows for a commit checked at cycle.
+
+        An old ring returns its granules when the feeder has read its last symbol, which the
+        model knows only from read_through() or the record leaving. While that read is open,
+        both ways are tried. A check can take up to 64 cycles, so cycle should be the last one
+        it may take (the cycle in which STATUS.CHECKING falls will do). draining=None takes the
+        channel's own old ring from the model too.
+        """
+        if draining is None:
+            state = self.channels[channel].own_ring_state(cycle)
+            own = {True} if state == RING_DRAINING else {False} if state == RING_DRAINED else {True, False}
+        else:
+            own = {bool(draining)}
+        return {
+            self.check(channel, config, flag, cycle, open_drained)
+            for flag in own
+            for open_drained in (False, True)
+        }
+
+    def commit(self, channel, config, cycle, draining=False, seen=None):
+        """Check a commit as the register block does and apply or hold it; returns the reason.
+
+        With seen, the block's own reason is taken if check_outcomes() allows it at cycle, so
+        that the model follows the block through a read time it cannot know. A reason that is
+        not allowed is not taken, and the model's reason with every open read still unread is
+        returned instead.
+        """
         model = self.channels[channel]
-        reason = self.check(channel, config, draining)
+        reason = self.check(channel, config, bool(draining))
+        if seen is not None and seen in self.check_outcomes(channel, config, cycle, draining):
+            reason = seen
+        model.events |= EVENT_COMMIT_ACCEPTED if reason == REASON_NONE else EVENT_COMMIT_REJECTED
         if reason != REASON_NONE:
             return reason
         if not config.enable:
@@ -569,10 +683,18 @@ class Model:
             model.pending = replace(config)
         return REASON_NONE
 
+    def clear_counters(self):
+        """COUNTER_CLEAR. It wins over a count in the same cycle, so call it after those counts.
+        EVENT bits set by the counts stay."""
+        for model in self.channels:
+            model.counters = [0] * COUNTERS
+
     def credit_load(self, channel, value):
         self.channels[channel].credits = value & 0xFF
 
     def credit_transfer(self, channel, count):
+        if channel >= self.num_channels:
+            return
         model = self.channels[channel]
         total = model.credits + count
         if total > 255:
@@ -584,3 +706,78 @@ class Model:
         model = self.channels[channel]
         model.count(RECORD_SENT)
         model.credits = max(0, model.credits - 1)
+
+
+class EventTimeline:
+    """EVENT bits, IRQ_ENABLE, IRQ_STATUS and irq by cycle, for a testbench that knows when
+    each event happened.
+
+    A level in cycle t is the value held in that period. A hardware set is given by the cycle
+    in which the bit reads 1, a host write by the cycle in which its BVALID rises, and a set
+    wins over a clear in the same cycle.
+    """
+
+    def __init__(self, num_channels=NUM_CHANNELS):
+        self.num_channels = num_channels
+        self.sets = {}
+        self.clears = {}
+        self.enables = [(0, 0)]
+        self.reset_end = None
+
+    def set_bits(self, channel, bits, cycle):
+        for bit in range(EVENT_BITS):
+            if bits >> bit & 1:
+                self.sets.setdefault((channel, bit), []).append(cycle)
+
+    def set_after(self, channel, bits, event_cycle):
+        """A set for an event with a cycle of its own (A, B, F or D)."""
+        self.set_bits(channel, bits, event_cycle + EVENT_DELAY)
+
+    def clear_write(self, channel, bits, bvalid_cycle):
+        for bit in range(EVENT_BITS):
+            if bits >> bit & 1:
+                self.clears.setdefault((channel, bit), []).append(bvalid_cycle)
+
+    def enable_write(self, value, bvalid_cycle):
+        self.enables.append((bvalid_cycle, value & ((1 << EVENT_BITS) - 1)))
+        self.enables.sort(key=lambda change: change[0])
+
+    def reset(self, last_cycle):
+        """rst_n is low up to last_cycle. Every bit and enable holds its reset value after it."""
+        self.sets = {}
+        self.clears = {}
+        self.enables = [(0, 0)]
+        self.reset_end = last_cycle
+
+    def _valid(self, cycle):
+        if self.reset_end is not None and cycle <= self.reset_end:
+            raise ValueError(f"cycle {cycle} is not after the reset ending in {self.reset_end}")
+
+    def event(self, channel, cycle):
+        """EVENT of the channel in cycle."""
+        self._valid(cycle)
+        value = 0
+        for bit in range(EVENT_BITS):
+            set_cycles = [t for t in self.sets.get((channel, bit), []) if t <= cycle]
+            clear_cycles = [t for t in self.clears.get((channel, bit), []) if t <= cycle]
+            if set_cycles and (not clear_cycles or max(set_cycles) >= max(clear_cycles)):
+                value |= 1 << bit
+        return value
+
+    def enable(self, cycle):
+        return [value for start, value in self.enables if start <= cycle][-1]
+
+    def irq_status(self, cycle):
+        enable = self.enable(cycle)
+        return sum(1 << c for c in range(self.num_channels) if self.event(c, cycle) & enable)
+
+    def irq(self, cycle):
+        """irq is registered, so it shows IRQ_STATUS of the cycle before, and it is low during
+        a reset and in the first cycle after."""
+        if self.reset_end is not None and cycle <= self.reset_end + 1:
+            return 0
+        return int(self.irq_status(cycle - 1) != 0)
+
+    def read_event(self, channel, rvalid_cycle):
+        """EVENT as a read returns it, from its sample cycle two cycles before RVALID."""
+        return self.event(channel, rvalid_cycle - READ_SAMPLE_DELAY)
