@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, First, ReadOnly, RisingEdge
 
 from env import (
     CH_COMMIT,
@@ -84,32 +84,43 @@ class PortTimes:
 
     async def run(self):
         dut = self.dut
-        read_rise = None
-        write_rise = None
+        self.read_rise = None
+        self.write_rise = None
+        wakers = (dut.s_axil_rvalid, dut.s_axil_bvalid, dut.s_axis_tvalid)
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            now = cycle_now()
-            if not int(dut.rst_n.value):
-                read_rise = write_rise = None
-                continue
+            self.sample(cycle_now())
 
-            if int(dut.s_axil_rvalid.value):
-                read_rise = now if read_rise is None else read_rise
-                if int(dut.s_axil_rready.value):
-                    self.reads.append((read_rise, dut.s_axil_rdata.value.to_unsigned()))
-                    read_rise = None
-            if int(dut.s_axil_bvalid.value):
-                write_rise = now if write_rise is None else write_rise
-                if int(dut.s_axil_bready.value):
-                    self.writes.append(write_rise)
-                    write_rise = None
+            # Sleep until a response, a beat or irq can show. The change wakes us in the cycle
+            # it belongs to, which is then sampled as if we had not slept.
+            while not any(int(signal.value) for signal in wakers) and int(dut.irq.value) == self.irq[-1][1]:
+                await First(*(RisingEdge(signal) for signal in wakers), dut.irq.value_change, dut.rst_n.value_change)
+                await ReadOnly()
+                self.sample(cycle_now())
 
-            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-                self.beats.append((now, int(dut.s_axis_tdest.value)))
-            level = int(dut.irq.value)
-            if level != self.irq[-1][1]:
-                self.irq.append((now, level))
+    def sample(self, now):
+        dut = self.dut
+        if not int(dut.rst_n.value):
+            self.read_rise = self.write_rise = None
+            return
+
+        if int(dut.s_axil_rvalid.value):
+            self.read_rise = now if self.read_rise is None else self.read_rise
+            if int(dut.s_axil_rready.value):
+                self.reads.append((self.read_rise, dut.s_axil_rdata.value.to_unsigned()))
+                self.read_rise = None
+        if int(dut.s_axil_bvalid.value):
+            self.write_rise = now if self.write_rise is None else self.write_rise
+            if int(dut.s_axil_bready.value):
+                self.writes.append(self.write_rise)
+                self.write_rise = None
+
+        if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+            self.beats.append((now, int(dut.s_axis_tdest.value)))
+        level = int(dut.irq.value)
+        if level != self.irq[-1][1]:
+            self.irq.append((now, level))
 
     def irq_at(self, cycle):
         level = 0

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge
 
 from env import (
     CH_COMMIT,
@@ -278,6 +278,7 @@ class BusWatch:
 
     async def _run(self):
         dut = self.dut
+        valids = (dut.s_axil_awvalid, dut.s_axil_wvalid, dut.s_axis_credit_tvalid, dut.s_axis_tvalid)
         while True:
             await RisingEdge(dut.clk)
             edge = cycle_now()
@@ -296,6 +297,16 @@ class BusWatch:
             if irq and not self.last_irq:
                 self.irq_rises.append(edge)
             self.last_irq = irq
+
+            # Sleep while no handshake or irq edge can come at the next edge. Every value is
+            # checked again after the edge's writes, because a driver may raise a valid in
+            # this cycle and irq may change with this edge.
+            if any(int(signal.value) for signal in valids):
+                continue
+            await ReadOnly()
+            if any(int(signal.value) for signal in valids) or int(dut.irq.value) != irq:
+                continue
+            await First(*(RisingEdge(signal) for signal in valids), dut.irq.value_change, FallingEdge(dut.rst_n))
 
     def write_edge(self, address, after):
         """Edge at which the write to address that started after edge 'after' completed both
