@@ -85,11 +85,30 @@ def value(signal):
     return int(signal.value)
 
 
+# Bits of the testbench's monitor_flags
+FLAG_FEED_VALID = 1 << 0
+FLAG_MEMORY_READ = 1 << 1
+FLAG_RETENTION_READ = 1 << 2
+FLAG_RELEASE = 1 << 3
+FLAG_ANALYSIS_DONE = 1 << 4
+FLAG_SKIPPED = 1 << 5
+FLAG_ABORTED = 1 << 6
+FLAG_OVERFLOW = 1 << 7
+FLAG_PERF_BUSY = 1 << 8
+FLAG_PERF_READY = 1 << 9
+FLAG_COMMIT = (1 << 10) | (1 << 11)
+FLAG_FEED_FIRST = 1 << 12
+FLAG_FEED_LAST = 1 << 13
+FLAG_OTHER_EVENTS = (FLAG_RETENTION_READ | FLAG_RELEASE | FLAG_ANALYSIS_DONE | FLAG_SKIPPED
+                     | FLAG_ABORTED | FLAG_OVERFLOW)
+
+
 class Harness:
     """Drives the scheduler, models FFT results and reorder readout, and logs what it sees."""
 
     def __init__(self, dut):
         self.dut = dut
+        self.clock_edge = RisingEdge(dut.clk)
         self.cycle = 0
         self.jobs = []
         self.current = None
@@ -109,6 +128,7 @@ class Harness:
         self.busy_cycles = 0
         self.ready_cycles = 0
         self.commits = []
+        self.records_fed = 0
         self.trace = None
 
     async def start(self):
@@ -139,83 +159,118 @@ class Harness:
 
     async def monitor(self):
         dut = self.dut
+        flags = dut.monitor_flags
+        feed_index = dut.feed_index
+        feed_data = dut.feed_data
+        feed_job = dut.feed_job
+        memory_read_address = dut.memory_read_address
+        commit_channel = dut.u_scheduler.commit_channel
+        clock_edge = RisingEdge(dut.clk)
+        read_only = ReadOnly()
         while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
+            await clock_edge
+            await read_only
             self.cycle += 1
-            if value(dut.feed_valid):
-                if value(dut.feed_first):
+            bits = int(flags.value)
+            if bits & FLAG_FEED_VALID:
+                if bits & FLAG_FEED_FIRST:
                     self.current = {
                         "start": self.cycle,
-                        "job": value(dut.feed_job),
+                        "job": int(feed_job.value),
                         "index": [],
                         "data": [],
                     }
-                self.current["index"].append(value(dut.feed_index))
-                self.current["data"].append(value(dut.feed_data))
-                if value(dut.feed_last):
+                self.current["index"].append(int(feed_index.value))
+                self.current["data"].append(int(feed_data.value))
+                if bits & FLAG_FEED_LAST:
                     self.current["end"] = self.cycle
                     self.jobs.append(self.current)
                     job = self.current["job"]
+                    if field(job, JOB, "kind") == 0:
+                        self.records_fed += 1
                     if self.auto_results:
                         self.result_queue.append((self.cycle + self.result_latency, job))
                     if self.auto_release and field(job, JOB, "kind") == 0:
                         self.release_backlog += 128 << field(job, JOB, "size")
                     self.current = None
-            if value(dut.memory_read_valid):
-                self.memory_reads.append(value(dut.memory_read_address))
-            if value(dut.retention_read_valid):
-                self.retention_reads.append(
-                    (value(dut.retention_read_buffer), value(dut.retention_read_address)))
-            if value(dut.release_valid):
-                self.releases.append((value(dut.release_channel), value(dut.release_slot),
-                                      value(dut.release_granules)))
-            if value(dut.analysis_done_valid):
-                self.done_events.append((value(dut.analysis_done_buffer),
-                                         value(dut.analysis_done_pass),
-                                         value(dut.analysis_done_channel)))
-            if value(dut.acq_skipped_valid):
-                self.skipped.append(value(dut.acq_skipped_channel))
-            if value(dut.acq_aborted_valid):
-                self.aborted.append(value(dut.acq_aborted_channel))
-            if value(dut.credit_overflow_valid):
-                self.overflows.append(value(dut.credit_overflow_channel))
-            self.busy_cycles += value(dut.perf_busy)
-            self.ready_cycles += value(dut.perf_ready)
-            scheduler = dut.u_scheduler
-            if value(dut.rst_n) and value(scheduler.commit_record):
-                self.commits.append((self.cycle, value(scheduler.commit_channel)))
+            if bits & FLAG_MEMORY_READ:
+                self.memory_reads.append(int(memory_read_address.value))
+            if bits & FLAG_OTHER_EVENTS:
+                self.sample_events(bits)
+            if bits & FLAG_PERF_BUSY:
+                self.busy_cycles += 1
+            if bits & FLAG_PERF_READY:
+                self.ready_cycles += 1
+            if bits & FLAG_COMMIT == FLAG_COMMIT:
+                self.commits.append((self.cycle, int(commit_channel.value)))
             if self.trace is not None:
                 self.trace[self.cycle] = (value(dut.retention_aborted), value(dut.retention_owned))
+
+    def sample_events(self, bits):
+        dut = self.dut
+        if bits & FLAG_RETENTION_READ:
+            self.retention_reads.append(
+                (value(dut.retention_read_buffer), value(dut.retention_read_address)))
+        if bits & FLAG_RELEASE:
+            self.releases.append((value(dut.release_channel), value(dut.release_slot),
+                                  value(dut.release_granules)))
+        if bits & FLAG_ANALYSIS_DONE:
+            self.done_events.append((value(dut.analysis_done_buffer),
+                                     value(dut.analysis_done_pass),
+                                     value(dut.analysis_done_channel)))
+        if bits & FLAG_SKIPPED:
+            self.skipped.append(value(dut.acq_skipped_channel))
+        if bits & FLAG_ABORTED:
+            self.aborted.append(value(dut.acq_aborted_channel))
+        if bits & FLAG_OVERFLOW:
+            self.overflows.append(value(dut.credit_overflow_channel))
 
     async def fft_model(self):
         """Result ends after a fixed latency, and reorder words read one a cycle."""
         dut = self.dut
+        result_valid = dut.result_valid
+        result_last = dut.result_last
+        result_job = dut.result_job
+        release_valid = dut.reorder_release_valid
+        clock_edge = RisingEdge(dut.clk)
+        # Inputs are written only when their level changes, because nothing else drives
+        # them once the harness runs and every write costs a scheduler pass
+        result_level = 0
+        release_level = 0
         while True:
-            await RisingEdge(dut.clk)
-            due = [entry for entry in self.result_queue if entry[0] <= self.cycle]
-            if due:
-                self.result_queue.remove(due[0])
-                dut.result_valid.value = 1
-                dut.result_last.value = 1
-                dut.result_job.value = due[0][1]
-            else:
-                dut.result_valid.value = 0
-                dut.result_last.value = 0
+            await clock_edge
+            due = None
+            for entry in self.result_queue:
+                if entry[0] <= self.cycle:
+                    due = entry
+                    break
+            if due is not None:
+                self.result_queue.remove(due)
+                result_valid.value = 1
+                result_last.value = 1
+                result_job.value = due[1]
+                result_level = 1
+            elif result_level:
+                result_valid.value = 0
+                result_last.value = 0
+                result_level = 0
             if self.release_backlog > 0:
                 self.release_backlog -= 1
-                dut.reorder_release_valid.value = 1
-            else:
-                dut.reorder_release_valid.value = 0
+                if not release_level:
+                    release_valid.value = 1
+                    release_level = 1
+            elif release_level:
+                release_valid.value = 0
+                release_level = 0
 
     async def cycles(self, count):
         for _ in range(count):
-            await RisingEdge(self.dut.clk)
+            await self.clock_edge
 
     async def pulse(self, **signals):
         for name, level in signals.items():
             getattr(self.dut, name).value = level
-        await RisingEdge(self.dut.clk)
+        await self.clock_edge
         for name in signals:
             getattr(self.dut, name).value = 0
 
@@ -225,7 +280,7 @@ class Harness:
     async def until(self, label):
         """Returns at the clock edge that starts cycle `label`, as the monitor counts cycles."""
         while True:
-            await RisingEdge(self.dut.clk)
+            await self.clock_edge
             if self.cycle + 1 >= label:
                 assert self.cycle + 1 == label, f"cycle {label} already passed"
                 return
@@ -235,7 +290,7 @@ class Harness:
         await self.until(label)
         for name, level in signals.items():
             getattr(self.dut, name).value = level
-        await RisingEdge(self.dut.clk)
+        await self.clock_edge
         for name in signals:
             getattr(self.dut, name).value = 0
 
@@ -287,7 +342,7 @@ class Harness:
         for _ in range(limit):
             if len(self.jobs) >= count:
                 return
-            await RisingEdge(self.dut.clk)
+            await self.clock_edge
         scheduler = self.dut.u_scheduler
         self.dut._log.info("records fed %s", record_order(self.jobs))
         for name in ["head_valid", "leaf_valid_reg", "reorder_free_reg", "settle_reg",

@@ -87,7 +87,9 @@ module tb_scheduler #(
     output logic                      acq_aborted_valid,
     output logic [`MCF_CHANNEL_W-1:0] acq_aborted_channel,
     output logic                      perf_busy,
-    output logic                      perf_ready
+    output logic                      perf_ready,
+
+    output logic [13:0] monitor_flags
 );
 
   logic [`MCF_IN_WORD_W-1:0] memory_read_data;
@@ -118,6 +120,24 @@ module tb_scheduler #(
       .read_address ({retention_read_buffer, retention_read_address}),
       .read_data    (retention_read_data)
   );
+
+  // One read a cycle tells the harness monitor which outputs to sample
+  assign monitor_flags = {
+    feed_last,
+    feed_first,
+    rst_n,
+    u_scheduler.commit_record,
+    perf_ready,
+    perf_busy,
+    credit_overflow_valid,
+    acq_aborted_valid,
+    acq_skipped_valid,
+    analysis_done_valid,
+    release_valid,
+    retention_read_valid,
+    memory_read_valid,
+    feed_valid
+  };
 
   mcf_scheduler #(
       .NUM_CHANNELS (NUM_CHANNELS),

@@ -365,7 +365,7 @@ async def test_random_traffic(dut):
         await harness.load_credit(channel, 255)
     total = sum(len(symbols) for symbols in posted.values())
     for _ in range(200000):
-        if len(record_order(harness.jobs)) >= total:
+        if harness.records_fed >= total:
             break
         await RisingEdge(dut.clk)
     await harness.cycles(2000)
