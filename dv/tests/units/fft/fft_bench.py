@@ -200,6 +200,26 @@ def gaussian(rng, size, peak):
 
 # Testbench
 
+INPUT_NAMES = ("rotated_valid", "rotated_first", "rotated_last", "rotated_index", "rotated_data",
+               "rotated_job")
+
+
+class InputPort:
+    """Cached input handles that are written only when their level changes.
+
+    The bench is the only driver of these inputs, so a skipped write of an unchanged
+    level leaves the simulation as it was, and a write costs a scheduler pass.
+    """
+
+    def __init__(self, dut, names):
+        self.handles = {name: getattr(dut, name) for name in names}
+        self.levels = dict.fromkeys(names)
+
+    def drive(self, name, level):
+        if self.levels[name] != level:
+            self.levels[name] = level
+            self.handles[name].value = level
+
 
 class FftJob:
     def __init__(self, samples, job, expected=None, gap=0, label=""):
@@ -233,16 +253,12 @@ class FftBench:
         self.rng = np.random.default_rng(seed)
         self.cycle = 0
         self.log = dut._log
+        self.inputs = InputPort(dut, INPUT_NAMES)
         self.idle_input()
 
     def idle_input(self):
-        dut = self.dut
-        dut.rotated_valid.value = 0
-        dut.rotated_first.value = 0
-        dut.rotated_last.value = 0
-        dut.rotated_index.value = 0
-        dut.rotated_data.value = 0
-        dut.rotated_job.value = 0
+        for name in INPUT_NAMES:
+            self.inputs.drive(name, 0)
 
     async def start(self, reset_cycles=8):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
@@ -264,13 +280,13 @@ class FftBench:
 
     def drive_idle_noise(self):
         # Random payload on idle cycles, so a design that ignores rotated_valid is caught
-        dut = self.dut
-        dut.rotated_valid.value = 0
-        dut.rotated_first.value = 0
-        dut.rotated_last.value = 0
-        dut.rotated_index.value = int(self.rng.integers(1 << 11))
-        dut.rotated_data.value = int(self.rng.integers(1 << 62)) << 10 | int(self.rng.integers(1 << 10))
-        dut.rotated_job.value = int(self.rng.integers(1 << 63))
+        inputs = self.inputs
+        inputs.drive("rotated_valid", 0)
+        inputs.drive("rotated_first", 0)
+        inputs.drive("rotated_last", 0)
+        inputs.drive("rotated_index", int(self.rng.integers(1 << 11)))
+        inputs.drive("rotated_data", int(self.rng.integers(1 << 62)) << 10 | int(self.rng.integers(1 << 10)))
+        inputs.drive("rotated_job", int(self.rng.integers(1 << 63)))
 
     async def run(self, jobs, drain_cycles=6000, idle_noise=True):
         """Feed the jobs, collect every result word, check framing and order."""
@@ -283,8 +299,18 @@ class FftBench:
         quiet = 0
         position = 0
 
+        drive = self.inputs.drive
+        clock_edge = RisingEdge(dut.clk)
+        read_only = ReadOnly()
+        result_valid = dut.result_valid
+        result_first = dut.result_first
+        result_last = dut.result_last
+        result_index = dut.result_index
+        result_data = dut.result_data
+        result_job = dut.result_job
+
         while True:
-            await RisingEdge(dut.clk)
+            await clock_edge
             self.cycle += 1
             if position < len(cycles):
                 entry = cycles[position]
@@ -296,26 +322,26 @@ class FftBench:
                         self.idle_input()
                 else:
                     number, first, last, index, word, job_word = entry
-                    dut.rotated_valid.value = 1
-                    dut.rotated_first.value = int(first)
-                    dut.rotated_last.value = int(last)
-                    dut.rotated_index.value = index
-                    dut.rotated_data.value = word
-                    dut.rotated_job.value = job_word
+                    drive("rotated_valid", 1)
+                    drive("rotated_first", int(first))
+                    drive("rotated_last", int(last))
+                    drive("rotated_index", index)
+                    drive("rotated_data", word)
+                    drive("rotated_job", job_word)
                     if first:
                         jobs[number].input_cycle = self.cycle
             elif position == len(cycles):
                 position += 1
                 self.idle_input()
 
-            await ReadOnly()
-            if int(dut.result_valid.value):
+            await read_only
+            if int(result_valid.value):
                 quiet = 0
-                first = int(dut.result_first.value)
-                last = int(dut.result_last.value)
-                index = int(dut.result_index.value)
-                data = int(dut.result_data.value)
-                job_word = int(dut.result_job.value)
+                first = int(result_first.value)
+                last = int(result_last.value)
+                index = int(result_index.value)
+                data = int(result_data.value)
+                job_word = int(result_job.value)
                 if current is None:
                     if not expected:
                         stray.append((self.cycle, index))

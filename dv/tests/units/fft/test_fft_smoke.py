@@ -10,6 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from fft_bench import INPUT_NAMES, InputPort
+
 REPO = Path(__file__).resolve().parents[4]
 SAMPLE_LIMIT = (1 << 17) - 1
 SQNR_TARGET_DB = 80.0
@@ -145,6 +147,13 @@ class Harness:
         self.outputs = []
         self.current = None
         self.errors = []
+        self.inputs = InputPort(dut, INPUT_NAMES)
+        self.result_valid = dut.result_valid
+        self.result_first = dut.result_first
+        self.result_last = dut.result_last
+        self.result_index = dut.result_index
+        self.result_data = dut.result_data
+        self.result_job = dut.result_job
 
     async def reset(self):
         dut = self.dut
@@ -156,13 +165,8 @@ class Harness:
         dut.rst_n.value = 1
 
     def idle_inputs(self):
-        dut = self.dut
-        dut.rotated_valid.value = 0
-        dut.rotated_first.value = 0
-        dut.rotated_last.value = 0
-        dut.rotated_index.value = 0
-        dut.rotated_data.value = 0
-        dut.rotated_job.value = 0
+        for name in INPUT_NAMES:
+            self.inputs.drive(name, 0)
 
     def add_job(self, job_id, samples, gap=0):
         self.schedule.extend([None] * gap)
@@ -174,14 +178,13 @@ class Harness:
             self.schedule.append((job_id, step, len(words), index, data))
 
     def sample_outputs(self):
-        dut = self.dut
-        if not int(dut.result_valid.value):
+        if not int(self.result_valid.value):
             return
-        first = int(dut.result_first.value)
-        last = int(dut.result_last.value)
-        index = int(dut.result_index.value)
-        data = int(dut.result_data.value)
-        job_id = job_id_of(int(dut.result_job.value))
+        first = int(self.result_first.value)
+        last = int(self.result_last.value)
+        index = int(self.result_index.value)
+        data = int(self.result_data.value)
+        job_id = job_id_of(int(self.result_job.value))
         if first:
             if self.current is not None:
                 self.errors.append(f"job {job_id} starts inside job {self.current}")
@@ -200,8 +203,10 @@ class Harness:
 
     async def run(self, drain=1500, release_reset=False):
         dut = self.dut
+        drive = self.inputs.drive
+        falling_edge = FallingEdge(dut.clk)
         for entry in self.schedule + [None] * drain:
-            await FallingEdge(dut.clk)
+            await falling_edge
             if release_reset:
                 dut.rst_n.value = 1
                 release_reset = False
@@ -215,12 +220,12 @@ class Harness:
                     record["in_first"] = self.cycle
                 if step == count - 1:
                     record["in_last"] = self.cycle
-                dut.rotated_valid.value = 1
-                dut.rotated_first.value = int(step == 0)
-                dut.rotated_last.value = int(step == count - 1)
-                dut.rotated_index.value = index
-                dut.rotated_data.value = data
-                dut.rotated_job.value = make_job(record["points"], job_id)
+                drive("rotated_valid", 1)
+                drive("rotated_first", int(step == 0))
+                drive("rotated_last", int(step == count - 1))
+                drive("rotated_index", index)
+                drive("rotated_data", data)
+                drive("rotated_job", make_job(record["points"], job_id))
             self.cycle += 1
         self.schedule = []
 
