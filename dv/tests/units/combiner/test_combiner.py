@@ -158,6 +158,13 @@ def analysis_words(rng):
     return half, job, [int(rng.integers(0, 1 << 62)) << 18 for _ in range(half)]
 
 
+INPUT_NAMES = ("result_valid", "result_first", "result_last", "result_index", "result_data", "result_job",
+               "m_axis_tready")
+OUTPUT_NAMES = ("reorder_release_valid", "record_sent_valid", "record_sent_channel", "frame_valid",
+                "frame_ready", "frame_first", "frame_last", "m_axis_tvalid", "m_axis_tdata", "m_axis_tdest",
+                "m_axis_tuser", "m_axis_tlast", "record_job")
+
+
 class Bench:
     def __init__(self, dut, seed, ready_probability, gap_probability=0.05, analysis_probability=0.1):
         self.dut = dut
@@ -166,6 +173,10 @@ class Bench:
         self.gap_probability = gap_probability
         self.analysis_probability = analysis_probability
         self.cycle = 0
+        self.handles = {name: getattr(dut, name) for name in INPUT_NAMES + OUTPUT_NAMES}
+        self.levels = dict.fromkeys(INPUT_NAMES)
+        self.clock_edge = RisingEdge(dut.clk)
+        self.read_only = ReadOnly()
         self.restart_model()
 
     def restart_model(self):
@@ -189,16 +200,22 @@ class Bench:
         self.written_cycles = []
         self.store_latency = []
 
+    def set(self, name, level):
+        # The bench is the only driver of its inputs, so an unchanged level needs no write
+        if self.levels[name] != level:
+            self.levels[name] = level
+            self.handles[name].value = level
+
     def idle_inputs(self):
-        self.dut.result_valid.value = 0
-        self.dut.result_first.value = 0
-        self.dut.result_last.value = 0
+        self.set("result_valid", 0)
+        self.set("result_first", 0)
+        self.set("result_last", 0)
 
     async def reset(self, cycles=4):
         await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
         self.idle_inputs()
-        self.dut.m_axis_tready.value = 0
+        self.set("m_axis_tready", 0)
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
@@ -224,8 +241,8 @@ class Bench:
         return iter([(k, words[k], job, i == 0, i == record.half - 1) for i, k in enumerate(order)])
 
     def drive(self, records):
-        dut = self.dut
-        self.idle_inputs()
+        set_level = self.set
+        step = None
         if self.current is None:
             self.current = self.next_job(records)
         if self.current is not None and self.rng.random() >= self.gap_probability:
@@ -235,50 +252,52 @@ class Bench:
                 step = next(self.current, None) if self.current is not None else None
             if step is not None:
                 index, data, job, first, last = step
-                dut.result_valid.value = 1
-                dut.result_first.value = int(first)
-                dut.result_last.value = int(last)
-                dut.result_index.value = index
-                dut.result_data.value = data
-                dut.result_job.value = job
+                set_level("result_valid", 1)
+                set_level("result_first", int(first))
+                set_level("result_last", int(last))
+                set_level("result_index", index)
+                set_level("result_data", data)
+                set_level("result_job", job)
                 if last and job & 1 == 0:
                     self.written_cycles.append(self.cycle)
+        if step is None:
+            self.idle_inputs()
         ready = self.ready_probability >= 1.0 or self.rng.random() < self.ready_probability
-        dut.m_axis_tready.value = int(ready)
+        set_level("m_axis_tready", int(ready))
 
     def sample(self):
-        dut = self.dut
-        if int(dut.reorder_release_valid.value):
+        dut = self.handles
+        if int(dut["reorder_release_valid"].value):
             self.released += 1
             self.free += 1
-        if int(dut.record_sent_valid.value):
-            self.sent.append(int(dut.record_sent_channel.value))
-        frame_valid = int(dut.frame_valid.value)
-        frame_ready = int(dut.frame_ready.value)
+        if int(dut["record_sent_valid"].value):
+            self.sent.append(int(dut["record_sent_channel"].value))
+        frame_valid = int(dut["frame_valid"].value)
+        frame_ready = int(dut["frame_ready"].value)
         if self.frame_active and frame_ready and not frame_valid:
             self.bubbles += 1
         if frame_valid and frame_ready:
-            if int(dut.frame_first.value):
+            if int(dut["frame_first"].value):
                 self.frame_active = True
                 self.frame_start = self.cycle
                 self.frame_starts.append(self.cycle)
                 self.store_latency.append(self.cycle - self.written_cycles.pop(0))
-            if int(dut.frame_last.value):
+            if int(dut["frame_last"].value):
                 self.frame_active = False
                 self.readout_spans.append(self.cycle - self.frame_start + 1)
                 self.last_accept = self.cycle
-        if int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
+        if int(dut["m_axis_tvalid"].value) and int(dut["m_axis_tready"].value):
             self.beats.append(
                 (
-                    dut.m_axis_tdata.value.to_unsigned(),
-                    int(dut.m_axis_tdest.value),
-                    dut.m_axis_tuser.value.to_unsigned(),
-                    int(dut.m_axis_tlast.value),
+                    dut["m_axis_tdata"].value.to_unsigned(),
+                    int(dut["m_axis_tdest"].value),
+                    dut["m_axis_tuser"].value.to_unsigned(),
+                    int(dut["m_axis_tlast"].value),
                     self.cycle,
-                    dut.record_job.value.to_unsigned(),
+                    dut["record_job"].value.to_unsigned(),
                 )
             )
-            if int(dut.m_axis_tlast.value):
+            if int(dut["m_axis_tlast"].value):
                 self.check_record()
 
     def check_record(self):
@@ -327,17 +346,17 @@ class Bench:
         if drive_now:
             self.drive(records)
         while self.records_checked - start_checked < total:
-            await RisingEdge(self.dut.clk)
+            await self.clock_edge
             self.cycle += 1
             self.drive(records)
-            await ReadOnly()
+            await self.read_only
             self.sample()
             assert self.cycle < max_cycles, f"timeout with {len(self.expected)} records pending"
         for _ in range(8):
-            await RisingEdge(self.dut.clk)
+            await self.clock_edge
             self.cycle += 1
             self.drive([])
-            await ReadOnly()
+            await self.read_only
             self.sample()
         assert not self.beats, "beats after the last record"
         assert self.bubbles == 0, f"{self.bubbles} frame bubbles inside records"
