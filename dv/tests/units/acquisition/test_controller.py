@@ -103,14 +103,19 @@ class AcquisitionBench:
 
     async def table_port(self):
         dut = self.dut
+        read_data = dut.table_read_data
+        read_ready = dut.table_read_ready
+        read_valid = dut.table_read_valid
+        falling_edge = FallingEdge(dut.clk)
+        read_only = ReadOnly()
         pending = None
         while True:
-            await FallingEdge(dut.clk)
-            dut.table_read_data.value = pending if pending is not None else int(self.rng.integers(0, 4096))
-            dut.table_read_ready.value = int(self.rng.random() < self.table_ready)
-            await ReadOnly()
+            await falling_edge
+            read_data.value = pending if pending is not None else int(self.rng.integers(0, 4096))
+            read_ready.value = int(self.rng.random() < self.table_ready)
+            await read_only
             pending = None
-            if dut.table_read_valid.value and dut.table_read_ready.value:
+            if read_valid.value and read_ready.value:
                 channel = dut.table_read_channel.value.to_unsigned()
                 index = dut.table_read_index.value.to_unsigned()
                 assert index < 32, f"table index {index}"
@@ -118,28 +123,41 @@ class AcquisitionBench:
 
     async def monitor(self):
         dut = self.dut
+        acquired_valid = dut.acquired_valid
+        result_write_valid = dut.result_write_valid
+        counted = [(name, getattr(dut, f"acq_{name}_valid"), getattr(dut, f"acq_{name}_channel"))
+                   for name in ("success", "no_pilot", "split")]
+        buffer_release_valid = dut.buffer_release_valid
+        odd_request_valid = dut.odd_request_valid
+        est_valid = dut.est_valid
+        decide = dut.u_acquisition.decide
+        search_read_valid = dut.search_read_valid
+        estimate_read_valid = dut.estimate_read_valid
+        estimator_busy = dut.estimator_busy
+        falling_edge = FallingEdge(dut.clk)
+        read_only = ReadOnly()
         while True:
-            await FallingEdge(dut.clk)
-            await ReadOnly()
+            await falling_edge
+            await read_only
             cycle = now()
-            if dut.acquired_valid.value:
+            if acquired_valid.value:
                 self.log["acquired"].append((cycle, dut.acquired_channel.value.to_unsigned(),
                                              dut.acquired_frequency.value.to_unsigned()))
-            if dut.result_write_valid.value:
+            if result_write_valid.value:
                 self.log["result"].append((cycle, dut.result_write_channel.value.to_unsigned(),
                                            dut.result_write_index.value.to_unsigned(),
                                            dut.result_write_value.value.to_unsigned()))
-            for name in ("success", "no_pilot", "split"):
-                if getattr(dut, f"acq_{name}_valid").value:
-                    self.log[name].append((cycle, getattr(dut, f"acq_{name}_channel").value.to_unsigned()))
-            if dut.buffer_release_valid.value:
+            for name, valid, channel in counted:
+                if valid.value:
+                    self.log[name].append((cycle, channel.value.to_unsigned()))
+            if buffer_release_valid.value:
                 buffer = dut.buffer_release_buffer.value.to_unsigned()
                 self.log["release"].append((cycle, buffer))
                 attempt = self.attempts.get(buffer)
                 if attempt is not None:
                     attempt.done_cycle = cycle
                     attempt.finished.set()
-            if dut.odd_request_valid.value:
+            if odd_request_valid.value:
                 buffer = dut.odd_request_buffer.value.to_unsigned()
                 self.log["odd"].append((cycle, buffer))
                 attempt = self.attempts.get(buffer)
@@ -147,16 +165,16 @@ class AcquisitionBench:
                 attempt.odd_requests += 1
                 attempt.odd_cycle = cycle
                 self.tasks.append(cocotb.start_soon(self.odd_pass(attempt)))
-            if dut.est_valid.value:
+            if est_valid.value:
                 self.log["est"].append(cycle)
             # The controller's decision cycle, only to confirm that an abort test meets it
-            if dut.u_acquisition.decide.value:
+            if decide.value:
                 self.log["decide"].append((cycle, 0))
-            if dut.search_read_valid.value:
+            if search_read_valid.value:
                 self.log["search_read"].append(cycle)
-            if dut.estimate_read_valid.value:
+            if estimate_read_valid.value:
                 self.log["estimate_read"].append(cycle)
-            busy = dut.estimator_busy.value.to_unsigned()
+            busy = estimator_busy.value.to_unsigned()
             for buffer, attempt in list(self.attempts.items()):
                 if attempt.abort_at is not None and self.aborted >> buffer & 1 and not busy >> buffer & 1:
                     if not attempt.finished.is_set():
