@@ -254,6 +254,23 @@ def gains_ok(settings):
     return not settings.mode or (ki > 0 and 2 * kp + ki < 2 * 65536)
 
 
+class Inputs:
+    """Cached input handles that are written only when their level changes.
+
+    Only the ingress model drives these inputs once it runs, so skipping a write of an
+    unchanged level leaves the simulation as it was and saves a scheduler pass a cycle.
+    """
+
+    def __init__(self, dut, names):
+        self.handles = {name: getattr(dut, name) for name in names}
+        self.levels = dict.fromkeys(names)
+
+    def drive(self, name, level):
+        if self.levels[name] != level:
+            self.levels[name] = level
+            self.handles[name].value = level
+
+
 class Commit:
     def __init__(self, cycle, channel, config, granules, new_ring, immediate):
         self.cycle = cycle
@@ -317,28 +334,39 @@ class IngressModel:
 
     async def run(self):
         dut = self.dut
+        inputs = Inputs(dut, ("apply_valid", "apply_channel", "commit_ready", "free_granules",
+                              "slot_draining", "channel_enable"))
+        commit_valid = dut.commit_valid
+        pulses = self.env.pulses
+        clock_edge = RisingEdge(dut.clk)
+        read_only = ReadOnly()
+        draining = enabled = None
         while True:
-            await RisingEdge(dut.clk)
+            await clock_edge
             registered = self.commit_register
             self.commit_register = None
             if self.apply_queue:
                 channel, commit = self.apply_queue.popleft()
-                dut.apply_valid.value = 1
-                dut.apply_channel.value = channel
+                inputs.drive("apply_valid", 1)
+                inputs.drive("apply_channel", channel)
                 self.active[channel] = commit
                 self.enabled[channel] = commit.enable
                 self.applies.append((self.env.cycle, channel, commit))
             else:
-                dut.apply_valid.value = 0
+                inputs.drive("apply_valid", 0)
             ready = not self.hold_ready and self.ready_low == 0 and registered is None
             if self.ready_low:
                 self.ready_low -= 1
-            dut.commit_ready.value = int(ready)
-            dut.free_granules.value = self.free
-            dut.slot_draining.value = sum(bit << c for c, bit in enumerate(self.draining))
-            dut.channel_enable.value = sum(bit << c for c, bit in enumerate(self.enabled))
-            await ReadOnly()
-            if int(dut.commit_valid.value):
+            inputs.drive("commit_ready", int(ready))
+            inputs.drive("free_granules", self.free)
+            if draining != self.draining:
+                draining = list(self.draining)
+                inputs.drive("slot_draining", sum(bit << c for c, bit in enumerate(draining)))
+            if enabled != self.enabled:
+                enabled = list(self.enabled)
+                inputs.drive("channel_enable", sum(bit << c for c, bit in enumerate(enabled)))
+            await read_only
+            if int(commit_valid.value):
                 assert ready, "commit_valid without commit_ready"
                 commit = Commit(self.env.cycle, int(dut.commit_channel.value),
                                 int(dut.commit_config.value), int(dut.commit_granules.value),
@@ -356,6 +384,10 @@ class IngressModel:
                 else:
                     self.pending[registered.channel] = registered
 
+            # The pulse outputs are sampled here rather than by a task of their own,
+            # which saves two task switches a cycle
+            pulses.sample()
+
 
 class PulseMonitor:
     """Collects the one-cycle outputs toward the other units."""
@@ -367,23 +399,25 @@ class PulseMonitor:
         self.credit_loads = []
         self.credit_adds = []
         self.epoch_raises = []
+        self.frequency_write_valid = dut.frequency_write_valid
+        self.credit_load_valid = dut.credit_load_valid
+        self.credit_add_valid = dut.credit_add_valid
+        self.epoch_raise_valid = dut.epoch_raise_valid
 
-    async def run(self):
+    def sample(self):
+        """Called in the ReadOnly phase of every cycle."""
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.frequency_write_valid.value):
-                self.frequency_writes.append((int(dut.frequency_write_channel.value),
-                                              int(dut.frequency_write_value.value)))
-            if int(dut.credit_load_valid.value):
-                self.credit_loads.append((int(dut.credit_load_channel.value),
-                                          int(dut.credit_load_value.value)))
-            if int(dut.credit_add_valid.value):
-                self.credit_adds.append((int(dut.credit_add_channel.value),
-                                         int(dut.credit_add_value.value)))
-            if int(dut.epoch_raise_valid.value):
-                self.epoch_raises.append((self.env.cycle, int(dut.epoch_raise_channel.value)))
+        if int(self.frequency_write_valid.value):
+            self.frequency_writes.append((int(dut.frequency_write_channel.value),
+                                          int(dut.frequency_write_value.value)))
+        if int(self.credit_load_valid.value):
+            self.credit_loads.append((int(dut.credit_load_channel.value),
+                                      int(dut.credit_load_value.value)))
+        if int(self.credit_add_valid.value):
+            self.credit_adds.append((int(dut.credit_add_channel.value),
+                                     int(dut.credit_add_value.value)))
+        if int(self.epoch_raise_valid.value):
+            self.epoch_raises.append((self.env.cycle, int(dut.epoch_raise_channel.value)))
 
 
 class Env:
@@ -395,8 +429,9 @@ class Env:
         self.axil = None
 
     async def _count(self):
+        clock_edge = RisingEdge(self.dut.clk)
         while True:
-            await RisingEdge(self.dut.clk)
+            await clock_edge
             self.cycle += 1
 
     def drive_idle_inputs(self):
@@ -428,7 +463,6 @@ class Env:
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         cocotb.start_soon(self.ingress.run())
-        cocotb.start_soon(self.pulses.run())
         await RisingEdge(dut.clk)
 
     async def read(self, address):
