@@ -5,7 +5,8 @@ import re
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiResp
 
 from registers_env import (
@@ -496,7 +497,12 @@ async def test_counters(dut):
     await RisingEdge(dut.clk)
     dut.event_valid.value = (1 << 4) | (1 << 17)
     dut.event_channel.value = (9 << 16) | (9 << 68)
-    await ClockCycles(dut.clk, 65540)
+    # One timer to the middle of cycle 65,539 and one edge replace 65,540 edge wake-ups.
+    # Only the input write below follows, and it takes effect whatever task runs first.
+    held_from = get_sim_time("ns")
+    await Timer(2 * 65539 + 1, unit="ns")
+    await RisingEdge(dut.clk)
+    assert get_sim_time("ns") - held_from == 2 * 65540
     dut.event_valid.value = 0
     model[9][4] += 65540
     model[9][17] += 65540
