@@ -5,7 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import Event, First, RisingEdge, Timer
 
 from env import (
     CH_COMMIT,
@@ -19,6 +19,7 @@ from env import (
     EVENT_COMMIT_REJECTED,
     EVENT_LOCK_LOST,
     EVENT_LOCKED,
+    PERIOD_PS,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     REG_PERF_BUSY,
@@ -111,6 +112,62 @@ def rate_code(msps):
 
 def symbol_cycles(setup):
     return (mm.size_points(setup.size) + setup.prefix) * 65536 // setup.rate
+
+
+# Waits
+async def pause(dut, cycles):
+    """Same edge as ClockCycles(dut.clk, cycles)."""
+    # ClockCycles resumes its caller at every edge, so a long wait costs as much Python as a
+    # driver. We let a timer cover all but the last two edges and count those against
+    # cycle_now(), which ends on the same edge whether the timer runs before or after the clock.
+    target = cycle_now() + cycles
+    if cycles > 2:
+        await Timer((cycles - 2) * PERIOD_PS, "ps")
+    while cycle_now() < target:
+        await RisingEdge(dut.clk)
+
+
+async def wait_records(env, channel, count, timeout_cycles=100000):
+    """env.wait_records on pause()."""
+    start = cycle_now()
+    while len(env.scoreboard.records[channel]) < count:
+        if cycle_now() - start > timeout_cycles:
+            return False
+        await pause(env.dut, 16)
+    return True
+
+
+async def drain(env, timeout_cycles=200000, channels=None):
+    """env.drain on pause()."""
+    start = cycle_now()
+    while cycle_now() - start < timeout_cycles:
+        if env.source.pending() == 0:
+            if not any(env.scoreboard.missing(c) for c in (channels or range(env.model.num_channels))):
+                return True
+        await pause(env.dut, 64)
+    return False
+
+
+async def wait_applied(env, channel, symbol):
+    """Wait for the symbol's start mark and for STATUS.PENDING to clear after it."""
+    while symbol.start_cycle is None:
+        await pause(env.dut, 8)
+    while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_PENDING:
+        await pause(env.dut, 8)
+
+
+async def wait_last_beat(env, symbol):
+    while symbol.last_cycle is None:
+        await pause(env.dut, 4)
+    return symbol.last_cycle
+
+
+async def serve_events(env):
+    """An EventWatch for ACQ_DONE and ACQ_FAILED, which then serves env.wait_event."""
+    watch = EventWatch(env)
+    watch.start()
+    await watch.enable(ACQ_EVENTS)
+    return watch
 
 
 @dataclass
@@ -232,7 +289,7 @@ class AcquisitionBench:
         env = self.env
         channel = trial.channel
         trial.event = await env.wait_event(channel, EVENT_ACQ_DONE | EVENT_ACQ_FAILED, timeout)
-        if not await env.wait_records(channel, trial.records_before + 1, timeout):
+        if not await wait_records(env, channel, trial.records_before + 1, timeout):
             self.fault(f"channel {channel}: no record of the acquisition pilot")
         trial.word, trial.result = await env.results(channel)
         if trial.model is not None:
@@ -268,7 +325,7 @@ class AcquisitionBench:
         filler = data_symbol(self.rng(channel), points, peak=12000)
         env.source.send_symbol(channel, filler, mm.TYPE_ACQUISITION, setup.prefix)
         state.apply(True, 0)
-        if not await env.wait_records(channel, before + 1, timeout):
+        if not await wait_records(env, channel, before + 1, timeout):
             self.fault(f"channel {channel}: filler record missing")
             return
         current = await env.read(channel_base(channel) + CH_NCO_CURRENT)
@@ -426,6 +483,123 @@ class AcquisitionBench:
         assert not self.faults, f"{len(self.faults)} faults, first: {self.faults[0]}"
 
 
+# Events served from irq
+ACQ_EVENTS = EVENT_ACQ_DONE | EVENT_ACQ_FAILED
+# Margin for irq to follow a read or a clear
+IRQ_SETTLE = 4
+# An EVENT bit is set three cycles after its event and irq rises one cycle later. The watch
+# sees irq rise in that cycle, but the sample source stamps a beat with the edge that takes it,
+# one cycle after the beat's own cycle, so irq rises three stamps after a beat of the event.
+IRQ_LAG = 3
+
+
+@dataclass
+class Sighting:
+    """EVENT bits that one channel raised, and the first and last cycle of irq in which they can
+    have been set."""
+
+    bits: int
+    first: int
+    last: int
+    taken: bool = False
+
+    @property
+    def exact(self):
+        return self.first == self.last
+
+
+class EventWatch:
+    """Serves irq for the EVENT bits enabled in IRQ_ENABLE and takes over env.wait_event for them.
+
+    When irq rises, it reads IRQ_STATUS and the EVENT register of each channel named there, clears
+    the bits it read and keeps them as a sighting. The channel that alone raised irq gets the
+    cycle of the rise, and every other sighting the span from that rise to its own read. The lag
+    turns a cycle of irq into the cycle of the event on the sample stream's count.
+    """
+
+    def __init__(self, env, channels=16):
+        self.env = env
+        self.channels = channels
+        self.mask = 0
+        self.lag = IRQ_LAG
+        self.rise = None
+        self.rose = Event()
+        self.sightings = {channel: [] for channel in range(channels)}
+        self.arrived = {channel: Event() for channel in range(channels)}
+        self.latest = {}
+
+    def start(self):
+        cocotb.start_soon(self.follow())
+        cocotb.start_soon(self.serve())
+        self.env.wait_event = self.wait_event
+
+    async def enable(self, mask):
+        self.mask = mask
+        await self.env.write(REG_IRQ_ENABLE, mask)
+
+    async def follow(self):
+        while True:
+            await RisingEdge(self.env.dut.irq)
+            self.rise = cycle_now()
+            self.rose.set()
+
+    async def serve(self):
+        env = self.env
+        while True:
+            await self.rose.wait()
+            self.rose.clear()
+            start = self.rise
+            sole = True
+            while True:
+                status = await env.read(REG_IRQ_STATUS)
+                named = [channel for channel in range(self.channels) if status >> channel & 1]
+                for channel in named:
+                    address = channel_base(channel) + CH_EVENT
+                    bits = (await env.read(address)) & self.mask
+                    last = start if sole and len(named) == 1 else cycle_now() + self.lag + IRQ_SETTLE
+                    if bits:
+                        await env.write(address, bits)
+                        self.sightings[channel].append(Sighting(bits, start, last))
+                        self.arrived[channel].set()
+                sole = False
+                await pause(env.dut, IRQ_SETTLE)
+                if not int(env.dut.irq.value):
+                    break
+
+    def take(self, channel, mask, after=None):
+        """The oldest sighting of channel not yet taken with a bit of mask (after a cycle of irq)."""
+        for sighting in self.sightings[channel]:
+            if sighting.taken or not sighting.bits & mask:
+                continue
+            if after is not None and sighting.first <= after:
+                continue
+            sighting.taken = True
+            self.latest[channel] = sighting
+            return sighting
+        return None
+
+    async def next(self, channel, mask, timeout_cycles, after=None):
+        deadline = cycle_now() + timeout_cycles
+        arrived = self.arrived[channel]
+        while True:
+            sighting = self.take(channel, mask, after)
+            if sighting is not None or cycle_now() >= deadline:
+                return sighting
+            arrived.clear()
+            await First(arrived.wait(), Timer((deadline - cycle_now()) * PERIOD_PS, "ps"))
+
+    async def wait_event(self, channel, mask, timeout_cycles, step=None):
+        sighting = await self.next(channel, mask, timeout_cycles)
+        return sighting.bits & mask if sighting is not None else 0
+
+    def untaken(self, channel):
+        return [s for s in self.sightings[channel] if not s.taken and s.bits & ACQ_EVENTS]
+
+    def cycles(self, sighting):
+        """First and last cycle of the event on the sample stream's count."""
+        return sighting.first - self.lag, sighting.last - self.lag
+
+
 # Accuracy
 class BufferTokens:
     """One token per retention buffer. A buffer is granted when the pilot's job starts, which is
@@ -456,6 +630,7 @@ async def accuracy_run(dut, seed, label, size, order, split, draw, trials, prefi
     env = TopEnv(dut, seed=seed)
     bench = AcquisitionBench(env, seed)
     await env.start()
+    await serve_events(env)
     points = mm.size_points(size)
     rate = 65536 // channels
     for channel in range(channels):
@@ -579,6 +754,7 @@ async def split_peaks(dut):
     env = TopEnv(dut, seed=111)
     bench = AcquisitionBench(env, 111)
     await env.start()
+    await serve_events(env)
     plans = {
         0: (0, 1, 12, 0xB333, [(10.42, "clean"), (0.47, "clean"), (-0.48, 40.0), (3.5, "clean"), (-11.44, "clean")]),
         1: (1, 2, RANGE, SPLIT, [(-0.49, "clean"), (5.47, 40.0), (-2.5, "clean"), (7.455, "clean")]),
@@ -630,6 +806,7 @@ async def range_edges(dut):
     bench = AcquisitionBench(env, 121)
     rng = bench.rng(99)
     await env.start()
+    await serve_events(env)
 
     # Positions 3 and 250 wrap for either sign of the shift
     small = [3, 250] + [p for p in pilot_positions(rng, 230, 14, 9) if 12 <= p <= 240]
@@ -682,7 +859,7 @@ SKIP_WAIT = 6000
 
 async def wait_cycle(dut, cycle):
     if cycle > cycle_now():
-        await ClockCycles(dut.clk, cycle - cycle_now())
+        await pause(dut, cycle - cycle_now())
 
 
 def holder_setup(rng, reach=RANGE):
@@ -725,7 +902,7 @@ async def occupy_buffers(bench, holders, late_channel, late_offset):
         offset = near_half(bench.rng(channel))
         trials.append(bench.queue_pilot(channel, bench.pilot(channel, offset), offset))
     while any(t.symbol.last_cycle is None for t in trials):
-        await ClockCycles(dut.clk, 64)
+        await pause(dut, 64)
     last = max(t.symbol.last_cycle for t in trials)
     setup = bench.setups[late_channel]
     beats = (mm.size_points(setup.size) + setup.prefix) // 2
@@ -742,6 +919,7 @@ async def split_while_buffers_held(dut):
     env = TopEnv(dut, seed=131)
     bench = AcquisitionBench(env, 131)
     await env.start()
+    await serve_events(env)
     holders = [0, 1, 2, 3]
     late = 4
     for channel in holders:
@@ -777,6 +955,7 @@ async def small_records_beside_doubled_analysis(dut):
     bench = AcquisitionBench(env, 141)
     rng = bench.rng(99)
     await env.start()
+    await serve_events(env)
     large = 0
     small = {1: 1, 2: 3}
     setup = holder_setup(bench.rng(large))
@@ -789,12 +968,12 @@ async def small_records_beside_doubled_analysis(dut):
 
     async def small_traffic():
         # Offset the two channels by half a symbol so their records fall on both sides of a pass
-        await ClockCycles(dut.clk, 512)
+        await pause(dut, 512)
         while running:
             for channel in small:
                 if env.source.pending(channel) < 256:
                     env.source.send_symbol(channel, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
-            await ClockCycles(dut.clk, 256)
+            await pause(dut, 256)
 
     traffic = cocotb.start_soon(small_traffic())
     trials = []
@@ -802,7 +981,7 @@ async def small_records_beside_doubled_analysis(dut):
         trials.append(await bench.run_attempt(large, offset))
     running = False
     await traffic
-    if not await env.drain(timeout_cycles=40000):
+    if not await drain(env, timeout_cycles=40000):
         bench.fault("small channels miss records at the end")
     bench.require_close(trials, 0.1)
     doubled = [t for t in trials if t.success and t.fields.q == 2]
@@ -824,6 +1003,7 @@ async def abort_during_analysis(dut):
     bench = AcquisitionBench(env, 151)
     rng = bench.rng(99)
     await env.start()
+    await serve_events(env)
     holders = [0, 1, 2, 3]
     disabled, resized, queued = 0, 1, 4
     for channel in holders:
@@ -849,7 +1029,7 @@ async def abort_during_analysis(dut):
     resize_symbol = env.source.send_symbol(resized, data_symbol(rng, 256, peak=15000), mm.TYPE_TRACKING)
     bench.acquisition[resized].apply(True, 1)
     while resize_symbol.start_cycle is None:
-        await ClockCycles(dut.clk, 8)
+        await pause(dut, 8)
     busy_resized = await env.read(REG_PERF_BUSY)
     # Only analysis passes and the queued channel's record can feed the FFT here
     if busy_after == busy_before or busy_resized == busy_after:
@@ -891,15 +1071,8 @@ SWEEP_POINTS = 48
 SWEEP_RATE = 12288
 SWEEP_MARGIN = 64
 CALIBRATIONS = 2
-ACQ_EVENTS = EVENT_ACQ_DONE | EVENT_ACQ_FAILED
 # A commit applied at a start mark may lose to a write-back up to 8 cycles after the mark
 ORDER_FREE = 8
-# Margin for irq to follow a read or a clear
-IRQ_SETTLE = 4
-# An EVENT bit is set three cycles after its event and irq rises one cycle later. The watch
-# sees irq rise in that cycle, but the sample source stamps a beat with the edge that takes it,
-# one cycle after the beat's own cycle, so irq rises three stamps after a beat of the event.
-IRQ_LAG = 3
 # Idle beats start this many cycles before a disable's COMMIT write
 BURST_LEAD = 8
 # Cycles to wait for an ACQ event that must not come after an abort
@@ -910,123 +1083,6 @@ UNRESOLVED_LIMIT = 0.03
 # and N = 256 the gather took the cycles from 193 to 106 before the end, so five or six of
 # these land in it.
 TAIL_DISTANCES = list(range(226, 65, -16))
-
-
-@dataclass
-class Sighting:
-    """EVENT bits that one channel raised, and the first and last cycle of irq in which they can
-    have been set."""
-
-    bits: int
-    first: int
-    last: int
-    taken: bool = False
-
-    @property
-    def exact(self):
-        return self.first == self.last
-
-
-class EventWatch:
-    """Serves irq for the EVENT bits enabled in IRQ_ENABLE and takes over env.wait_event for them.
-
-    When irq rises, it reads IRQ_STATUS and the EVENT register of each channel named there, clears
-    the bits it read and keeps them as a sighting. The channel that alone raised irq gets the
-    cycle of the rise, and every other sighting the span from that rise to its own read. The lag
-    turns a cycle of irq into the cycle of the event on the sample stream's count.
-    """
-
-    def __init__(self, env, channels=16):
-        self.env = env
-        self.channels = channels
-        self.mask = 0
-        self.lag = IRQ_LAG
-        self.rise = None
-        self.rose = Event()
-        self.sightings = {channel: [] for channel in range(channels)}
-        self.latest = {}
-
-    def start(self):
-        cocotb.start_soon(self.follow())
-        cocotb.start_soon(self.serve())
-        self.env.wait_event = self.wait_event
-
-    async def enable(self, mask):
-        self.mask = mask
-        await self.env.write(REG_IRQ_ENABLE, mask)
-
-    async def follow(self):
-        while True:
-            await RisingEdge(self.env.dut.irq)
-            self.rise = cycle_now()
-            self.rose.set()
-
-    async def serve(self):
-        env = self.env
-        while True:
-            await self.rose.wait()
-            self.rose.clear()
-            start = self.rise
-            sole = True
-            while True:
-                status = await env.read(REG_IRQ_STATUS)
-                named = [channel for channel in range(self.channels) if status >> channel & 1]
-                for channel in named:
-                    address = channel_base(channel) + CH_EVENT
-                    bits = (await env.read(address)) & self.mask
-                    last = start if sole and len(named) == 1 else cycle_now() + self.lag + IRQ_SETTLE
-                    if bits:
-                        await env.write(address, bits)
-                        self.sightings[channel].append(Sighting(bits, start, last))
-                sole = False
-                await ClockCycles(env.dut.clk, IRQ_SETTLE)
-                if not int(env.dut.irq.value):
-                    break
-
-    def take(self, channel, mask, after=None):
-        """The oldest sighting of channel not yet taken with a bit of mask (after a cycle of irq)."""
-        for sighting in self.sightings[channel]:
-            if sighting.taken or not sighting.bits & mask:
-                continue
-            if after is not None and sighting.first <= after:
-                continue
-            sighting.taken = True
-            self.latest[channel] = sighting
-            return sighting
-        return None
-
-    async def next(self, channel, mask, timeout_cycles, after=None):
-        start = cycle_now()
-        while True:
-            sighting = self.take(channel, mask, after)
-            if sighting is not None or cycle_now() - start >= timeout_cycles:
-                return sighting
-            await ClockCycles(self.env.dut.clk, 8)
-
-    async def wait_event(self, channel, mask, timeout_cycles, step=8):
-        sighting = await self.next(channel, mask, timeout_cycles)
-        return sighting.bits & mask if sighting is not None else 0
-
-    def untaken(self, channel):
-        return [s for s in self.sightings[channel] if not s.taken and s.bits & ACQ_EVENTS]
-
-    def cycles(self, sighting):
-        """First and last cycle of the event on the sample stream's count."""
-        return sighting.first - self.lag, sighting.last - self.lag
-
-
-async def wait_applied(env, channel, symbol):
-    """Wait for the symbol's start mark and for STATUS.PENDING to clear after it."""
-    while symbol.start_cycle is None:
-        await ClockCycles(env.dut.clk, 8)
-    while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_PENDING:
-        await ClockCycles(env.dut.clk, 8)
-
-
-async def wait_last_beat(env, symbol):
-    while symbol.last_cycle is None:
-        await ClockCycles(env.dut.clk, 4)
-    return symbol.last_cycle
 
 
 class AbortSweep:
@@ -1082,7 +1138,7 @@ class AbortSweep:
             while feeding:
                 if source.pending(channel) < 4:
                     source.send_beats(channel, [0] * 4)
-                await ClockCycles(dut.clk, 1)
+                await pause(dut, 1)
 
         # The paced stream would hold the first idle beat until its next due cycle
         await wait_cycle(dut, cycle - BURST_LEAD)
@@ -1097,8 +1153,8 @@ class AbortSweep:
         feeding = False
         await feeder
         while source.pending(channel):
-            await ClockCycles(dut.clk, 1)
-        await ClockCycles(dut.clk, 16)
+            await pause(dut, 1)
+        await pause(dut, 16)
         source.listeners.remove(listen)
         source.set_rate(channel, SWEEP_RATE / 65536)
         disabled = await env.counter(channel, mm.DROP_DISABLED) - disabled_before
@@ -1214,7 +1270,7 @@ class AbortSweep:
             points = mm.size_points(new_setup.size)
             mark = env.source.send_symbol(channel, data_symbol(rng, points, peak=15000), mm.TYPE_TRACKING)
             while mark.start_cycle is None:
-                await ClockCycles(dut.clk, 1)
+                await pause(dut, 1)
             abort_cycle = mark.start_cycle
             earliest = latest = abort_cycle + ORDER_FREE + 1
         landed = abort_cycle - last
@@ -1225,7 +1281,7 @@ class AbortSweep:
         # started: the pilot's job may start after the abort as long as its record has not begun
         # to leave. A resized channel stays acquiring, so an attempt that starts after the abort
         # runs to its end.
-        if not await env.wait_records(channel, trial.records_before + 1, 20000):
+        if not await wait_records(env, channel, trial.records_before + 1, 20000):
             bench.fault(f"{tag}: record of the pilot missing")
             return
         pilot_record = env.scoreboard.records[channel][trial.records_before]
@@ -1296,7 +1352,7 @@ class AbortSweep:
         if not applied:
             state.apply(True, new_setup.mode)
         bench.setups[channel] = new_setup
-        if not await env.wait_records(channel, trial.records_before + 2, 20000):
+        if not await wait_records(env, channel, trial.records_before + 2, 20000):
             bench.fault(f"{tag}: record of the mark missing")
         if self.kind == "mode":
             await self.expect_state(tag, am.STATE_HOST)
@@ -1344,7 +1400,7 @@ class AbortSweep:
         env = self.env
         channel = self.channel
         while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_DRAINING:
-            await ClockCycles(env.dut.clk, 32)
+            await pause(env.dut, 32)
         setup = self.base_setup()
         await env.configure(channel, setup)
         self.bench.setups[channel] = setup
@@ -1403,7 +1459,7 @@ async def abort_sweep(dut):
         while running:
             if env.source.pending(records) < 128:
                 sent.append(env.source.send_symbol(records, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000)))))
-            await ClockCycles(dut.clk, 512)
+            await pause(dut, 512)
 
     async def steady_attempts():
         count = 0
@@ -1430,7 +1486,7 @@ async def abort_sweep(dut):
     steady_count = await steady_task
     # The source's queue empties one beat before the last beat is taken
     await wait_last_beat(env, sent[-1])
-    if not await env.drain(timeout_cycles=40000):
+    if not await drain(env, timeout_cycles=40000):
         bench.fault("records missing at the end")
     for channel, sweep in sweeps.items():
         env.log.info(f"channel {channel} {sweep.kind}: aborts (landed, outcome, end) {sorted(sweep.landed)} cycles after the pilot")
@@ -1504,7 +1560,7 @@ async def restart_channel(sweep, frequency=None):
         await env.disable(channel)
         bench.acquisition[channel].apply(False, 1)
     while (await env.read(channel_base(channel) + CH_STATUS)) & STATUS_DRAINING:
-        await ClockCycles(env.dut.clk, 32)
+        await pause(env.dut, 32)
     setup = sweep.base_setup()
     await env.configure(channel, setup)
     bench.setups[channel] = setup
@@ -1587,7 +1643,7 @@ async def disable_near_write_back(sweep, distance):
 
     # A disable accepted in or before the cycle of the write-back aborts the attempt
     written_back = landed is not None and landed > 0
-    if not await env.wait_records(channel, trial.records_before + 1, 20000):
+    if not await wait_records(env, channel, trial.records_before + 1, 20000):
         bench.fault(f"{tag}: record of the pilot missing")
     await wait_cycle(env.dut, latest + SWEEP_MARGIN)
     sighting = await watch.next(channel, ACQ_EVENTS, LATE_EVENT_WAIT, after=last + watch.lag)
@@ -1642,7 +1698,7 @@ async def disable_near_write_back(sweep, distance):
     await restart_channel(sweep)
     before = len(env.scoreboard.records[channel])
     env.source.send_symbol(channel, data_symbol(bench.rng(channel), 256, peak=15000))
-    if not await env.wait_records(channel, before + 1, 20000):
+    if not await wait_records(env, channel, before + 1, 20000):
         bench.fault(f"{tag}: record after the enable missing")
     expected = (frequency + twin_trial.word) % am.WORD_MODULUS if written_back else frequency
     current = await env.read(base + CH_NCO_CURRENT)
@@ -1738,14 +1794,14 @@ async def latency_all_acquiring(dut):
         for _ in range(12):
             env.source.send_symbol(channel, data_symbol(rng, 256, peak=int(rng.integers(3000, 30000))))
 
-    if not await env.drain(timeout_cycles=300000, channels=list(conforming)):
+    if not await drain(env, timeout_cycles=300000, channels=list(conforming)):
         bench.fault("conforming channels miss records at the drain timeout")
     for channel, (_, _, count) in acquiring.items():
-        if not await env.wait_records(channel, count, 100000):
+        if not await wait_records(env, channel, count, 100000):
             bench.fault(f"acquiring channel {channel}: records missing")
     env.equalizer.release(withhold)
     await env.load_credit(withhold, 4)
-    await ClockCycles(dut.clk, 20000)
+    await pause(dut, 20000)
 
     # Pilots before the first granted one were skipped, and a written-back channel tries no more
     for channel, entries in pilots.items():
