@@ -9,9 +9,12 @@ run yet and are listed as waiting.
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
+import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -36,16 +39,51 @@ def prepare(row, work):
     return copy
 
 
+def split_test(test):
+    """The pytest node of a row's test and the cocotb test it names, or None.
+
+    A third part after "::" names one cocotb test of the node as module.test,
+    for example test_unit_registers.py::test_registers[7]::test_mcf_registers.test_event_timing.
+    That test then runs alone, and the mutant is killed only if it ran and failed.
+    """
+    parts = test.split("::")
+    if len(parts) > 2:
+        return "::".join(parts[:2]), parts[2]
+    return test, None
+
+
+def cocotb_outcomes(folder):
+    """Outcome of every cocotb test in the results of a run, by module.test."""
+    outcomes = {}
+    for results in folder.glob("**/results.xml"):
+        for case in ElementTree.parse(results).iter("testcase"):
+            failed = case.find("failure") is not None or case.find("error") is not None
+            name = f"{case.get('classname')}.{case.get('name')}"
+            outcomes[name] = outcomes.get(name, False) or failed
+    return outcomes
+
+
 def run_one(row, work, timeout):
+    start = time.monotonic()
+    outcome, note = run_mutant(row, work, timeout)
+    return outcome, f"{note} ({time.monotonic() - start:.0f} s)"
+
+
+def run_mutant(row, work, timeout):
     copy = prepare(row, work)
     if copy is None:
         return "gone", f"line gone from {row['file']}, the row leaves the table"
-    build_tag = f"mutants/{row['id']}/sim"
+    build_tag = os.path.relpath(copy / "sim", "build")
+    node, cocotb_test = split_test(row["test"])
     # Mutants run side by side, so each build compiles on one core. A mutant is
     # killed by its first failing cocotb test, so the run stops there.
     environment = dict(os.environ, MCF_RTL_DIR=str((copy / "rtl").resolve()),
-                       MCF_BUILD_TAG=build_tag, MCF_BUILD_JOBS="1", COCOTB_MAX_FAILURES="1")
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
+                       MCF_BUILD_TAG=build_tag, MCF_BUILD_JOBS="1", MCF_COVERAGE="0",
+                       COCOTB_MAX_FAILURES="1")
+    environment.pop("COCOTB_TEST_FILTER", None)
+    if cocotb_test:
+        environment["COCOTB_TEST_FILTER"] = "^" + re.escape(cocotb_test) + "$"
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", node]
     try:
         result = subprocess.run(command, env=environment, capture_output=True, text=True,
                                 timeout=timeout)
@@ -58,11 +96,16 @@ def run_one(row, work, timeout):
             return "equivalent", "test passed, eqy proved the mutant equivalent"
         return "survived", "test passed"
     # The shared runner builds its models into build/<tag>/models/<model>
-    build = Path("build") / build_tag / "models"
-    executables = [path for path in build.glob("*/*") if path.is_file() and os.access(path, os.X_OK)
-                   and path.suffix == "" and path.read_bytes()[:4] == b"\x7fELF"]
+    build = Path("build") / build_tag
+    executables = [path for path in build.glob("models/*/*") if path.is_file()
+                   and os.access(path, os.X_OK) and path.suffix == ""
+                   and path.read_bytes()[:4] == b"\x7fELF"]
     if not executables:
         return "error", "the mutant did not build (not a kill)"
+    if cocotb_test:
+        # A filter that matches nothing also fails the node, so that is no kill
+        if not cocotb_outcomes(build).get(cocotb_test):
+            return "error", f"{cocotb_test} did not run and fail (not a kill)"
     return "killed", f"killed by {row['test']}"
 
 
@@ -102,7 +145,12 @@ def main():
     if waiver_file.exists():
         waived = {row["id"]: row["reason"] for row in csv.DictReader(waiver_file.open())}
 
-    ready = [row for row in rows if row["test"]]
+    # Rows that pass their whole test (equivalent or waived) go first, so that
+    # the workers finish together
+    def whole_run(row):
+        return row["id"] in waived or (Path("dv/mutants/eqy") / f"{row['id']}.eqy").exists()
+
+    ready = sorted((row for row in rows if row["test"]), key=lambda row: not whole_run(row))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = dict(zip((row["id"] for row in ready),
                             pool.map(lambda row: run_one(row, args.work, args.timeout), ready)))
