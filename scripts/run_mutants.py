@@ -145,12 +145,20 @@ def main():
     if waiver_file.exists():
         waived = {row["id"]: row["reason"] for row in csv.DictReader(waiver_file.open())}
 
-    # Rows that pass their whole test (equivalent or waived) go first, so that
-    # the workers finish together
+    # Run order. Rows that pass their whole test (equivalent or waived) go first, so that
+    # the workers finish together. The rows of one test file are spread out, because
+    # two builds of one unit at once both miss the compiler cache.
     def whole_run(row):
         return row["id"] in waived or (Path("dv/mutants/eqy") / f"{row['id']}.eqy").exists()
 
     ready = sorted((row for row in rows if row["test"]), key=lambda row: not whole_run(row))
+    rows_of_file = {}
+    wave = {}
+    for row in ready:
+        test_file = row["test"].split("::")[0]
+        rows_of_file[test_file] = rows_of_file.get(test_file, 0) + 1
+        wave[row["id"]] = rows_of_file[test_file]
+    ready.sort(key=lambda row: (wave[row["id"]], not whole_run(row)))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = dict(zip((row["id"] for row in ready),
                             pool.map(lambda row: run_one(row, args.work, args.timeout), ready)))
