@@ -44,11 +44,12 @@ SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LI
 all: ci
 
 # The instrumented run is the only test run of ci: the tests run once with assertions
-# on and coverage collected, and the report checks the figures. Lint and elaboration
-# come first because they take seconds; then the tests, the proofs and the mutants run
-# side by side, each sized from JOBS.
-ci: lint elab
-	$(MAKE) -j3 --output-sync=target --no-print-directory coverage formal mutants
+# on and coverage collected, and the report checks the figures. The tests, the proofs
+# and the mutants run side by side, each sized from JOBS. Lint and elaboration run
+# beside them instead of first, because their minute on one core would leave the
+# second core idle on a two-core machine.
+ci:
+	$(MAKE) -j5 --output-sync=target --no-print-directory lint elab coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
