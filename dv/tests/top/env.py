@@ -13,9 +13,11 @@ import warnings
 import numpy as np
 
 import cocotb
+import cocotb.simulator
 from cocotb.clock import Clock
+from cocotb.handle import LogicObject, _GPISetAction, _schedule_write
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
-from cocotb.utils import get_sim_time
+from cocotb.utils import get_sim_steps
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
@@ -95,9 +97,16 @@ def status_reason(status):
     return (status >> 2) & 7
 
 
+_steps_per_cycle = None
+
+
 def cycle_now():
     """Cycle number of the current simulation time (one cycle per PERIOD_PS)."""
-    return int(get_sim_time("ps")) // PERIOD_PS
+    global _steps_per_cycle
+    if _steps_per_cycle is None:
+        _steps_per_cycle = get_sim_steps(PERIOD_PS, "ps")
+    high, low = cocotb.simulator.get_sim_time()
+    return ((high << 32) | low) // _steps_per_cycle
 
 
 def signed(value, width):
@@ -120,6 +129,36 @@ def encode_bins(bins):
     mask = (1 << 24) - 1
     values = [int(v) & mask for b in bins for v in (b.real, b.imag)]
     return [sum(values[4 * k + i] << (24 * i) for i in range(4)) for k in range(len(bins) // 2)]
+
+
+class Port:
+    """One top-level signal, read and written through its simulator handle.
+
+    The drivers and the monitor touch their ports in nearly every cycle, and cocotb's value
+    property spent more time building Logic and LogicArray objects and checking each write than
+    the rest of the testbench. Writes still go through cocotb's write scheduling, so they land
+    exactly where a value assignment would. Verilator is two-state, so a read never meets X or Z.
+    This uses cocotb 2.1 internals, which is the version .ci/run installs.
+    """
+
+    __slots__ = ("handle", "sim", "width", "setter", "binary")
+
+    def __init__(self, handle):
+        self.handle = handle
+        self.sim = handle._handle
+        self.width = len(handle)
+        self.binary = isinstance(handle, LogicObject) or self.width > 32
+        self.setter = self.sim.set_signal_val_binstr if self.binary else self.sim.set_signal_val_int
+
+    def read(self):
+        return int(self.sim.get_signal_val_binstr(), 2)
+
+    def write(self, value):
+        if value < 0 or value >> self.width:
+            raise ValueError(f"{value} does not fit the {self.width} bits of {self.handle._path}")
+        if self.binary:
+            value = format(value, f"0{self.width}b")
+        _schedule_write(self.handle, self.setter, _GPISetAction.DEPOSIT, value)
 
 
 @dataclass
@@ -252,26 +291,38 @@ class SampleSource:
         best = None
         spare = None
         for stream in self.streams.values():
-            if not stream.queue or self._held(stream):
+            queue = stream.queue
+            if not queue:
+                continue
+            gate = queue[0].gate
+            if gate is not None and not gate.opened:
+                gate.reached.set()
                 continue
             if stream.overdrive:
                 if spare is None:
                     spare = stream
                 continue
-            if stream.next_due <= now and (best is None or stream.next_due < best.next_due):
+            due = stream.next_due
+            if due <= now and (best is None or due < best.next_due):
                 best = stream
         return best if best is not None else spare
 
     async def run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        valid = Port(dut.s_axis_tvalid)
+        ready = Port(dut.s_axis_tready)
+        data = Port(dut.s_axis_tdata)
+        dest = Port(dut.s_axis_tdest)
+        user = Port(dut.s_axis_tuser)
         current = None
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             now = cycle_now()
             if self.dropping:
                 current = None
                 self.dropping = False
-            if current is not None and int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+            if current is not None and valid.read() and ready.read():
                 stream, beat = current
                 if beat.symbol is not None:
                     if beat.user & 1:
@@ -288,22 +339,23 @@ class SampleSource:
                     beat = stream.queue.popleft()
                     stream.next_due += stream.interval
                     current = (stream, beat)
-                    dut.s_axis_tdata.value = beat.data
-                    dut.s_axis_tdest.value = stream.channel
-                    dut.s_axis_tuser.value = beat.user
-                    dut.s_axis_tvalid.value = 1
+                    data.write(beat.data)
+                    dest.write(stream.channel)
+                    user.write(beat.user)
+                    valid.write(1)
             if current is None:
-                dut.s_axis_tvalid.value = 0
-                ready = [s for s in self.streams.values() if s.queue and not self._held(s)]
-                if not ready:
+                valid.write(0)
+                waiting = [s for s in self.streams.values() if s.queue and not self._held(s)]
+                if not waiting:
                     if self.pending() == 0:
                         self.idle.set()
                     self.wake.clear()
                     await self.wake.wait()
                     continue
-                due = min(s.next_due for s in ready)
+                due = min(s.next_due for s in waiting)
                 if due > now + 2:
-                    await ClockCycles(dut.clk, int(due - now) - 2)
+                    for _ in range(int(due - now) - 2):
+                        await edge
 
 
 class CreditSource:
@@ -336,24 +388,29 @@ class CreditSource:
 
     async def run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        valid = Port(dut.s_axis_credit_tvalid)
+        ready = Port(dut.s_axis_credit_tready)
+        data = Port(dut.s_axis_credit_tdata)
+        dest = Port(dut.s_axis_credit_tdest)
         current = None
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             if self.dropping:
                 current = None
                 self.dropping = False
-            if current is not None and int(dut.s_axis_credit_tvalid.value) and int(dut.s_axis_credit_tready.value):
+            if current is not None and valid.read() and ready.read():
                 for listener in self.listeners:
                     listener(cycle_now(), *current)
                 current = None
             self.presenting = current is not None or bool(self.queue)
             if current is None and self.queue:
                 current = self.queue.popleft()
-                dut.s_axis_credit_tdest.value = current[0]
-                dut.s_axis_credit_tdata.value = current[1]
-                dut.s_axis_credit_tvalid.value = 1
+                dest.write(current[0])
+                data.write(current[1])
+                valid.write(1)
             elif current is None:
-                dut.s_axis_credit_tvalid.value = 0
+                valid.write(0)
                 self.wake.clear()
                 await self.wake.wait()
 
@@ -408,21 +465,30 @@ class RecordMonitor:
 
     async def run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        valid_edge = RisingEdge(dut.m_axis_tvalid)
+        reset = Port(dut.rst_n)
+        tvalid = Port(dut.m_axis_tvalid)
+        tready = Port(dut.m_axis_tready)
+        tdata = Port(dut.m_axis_tdata)
+        tdest = Port(dut.m_axis_tdest)
+        tuser = Port(dut.m_axis_tuser)
+        tlast = Port(dut.m_axis_tlast)
         waiting = None
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             now = cycle_now()
-            if not int(dut.rst_n.value):
+            if not reset.read():
                 waiting = None
                 self.discard_partial()
                 continue
-            valid = int(dut.m_axis_tvalid.value)
-            ready = int(dut.m_axis_tready.value)
+            valid = tvalid.read()
+            ready = tready.read()
             if valid:
-                data = dut.m_axis_tdata.value.to_unsigned()
-                dest = int(dut.m_axis_tdest.value)
-                user = dut.m_axis_tuser.value.to_unsigned()
-                last = int(dut.m_axis_tlast.value)
+                data = tdata.read()
+                dest = tdest.read()
+                user = tuser.read()
+                last = tlast.read()
                 word = (data, dest, user, last)
                 if waiting is not None and waiting != word:
                     self.protocol_errors.append(f"cycle {now}: m_axis payload changed while tvalid waited")
@@ -433,13 +499,13 @@ class RecordMonitor:
                 self.protocol_errors.append(f"cycle {now}: m_axis tvalid dropped before tready")
                 waiting = None
             probability = self.ready_probability
-            dut.m_axis_tready.value = 1 if probability >= 1.0 or self.rng.random() < probability else 0
+            tready.write(1 if probability >= 1.0 or self.rng.random() < probability else 0)
 
             # Sleep while idle: with tvalid low after this edge no transfer can happen at the next one
             if waiting is None:
                 await ReadOnly()
-                if not int(dut.m_axis_tvalid.value):
-                    await RisingEdge(dut.m_axis_tvalid)
+                if not tvalid.read():
+                    await valid_edge
 
     def _take(self, now, data, dest, user, last):
         if not self.beats:
@@ -519,11 +585,12 @@ class Equalizer:
             self.wake.set()
 
     async def run(self, clk):
+        edge = RisingEdge(clk)
         while True:
             if not self.returns:
                 self.wake.clear()
                 await self.wake.wait()
-            await RisingEdge(clk)
+            await edge
             now = cycle_now()
             while self.returns and self.returns[0][0] <= now:
                 _, channel = self.returns.popleft()
