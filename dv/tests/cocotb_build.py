@@ -63,9 +63,12 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 # The evaluation code is compiled at -O1, the code that runs once at start-up
 # (constructors, coverage registration) at -O0: the coverage registration of the
 # top is one function of over 20,000 lines, on which gcc spends over 25 minutes at
-# -O1, and the simulation gains nothing from optimizing it. Verilator's generated
-# makefile takes the levels from these make variables.
-os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# -O1, and the simulation gains nothing from optimizing it. The Verilator runtime,
+# which serves every VPI access of cocotb, is compiled at -O2, because it is small
+# and ccache shares it between all models. Verilator's generated makefile takes the
+# levels from these make variables.
+OPT_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+os.environ["MAKEFLAGS"] = OPT_LEVELS
 
 # Every model compiles the same Verilator runtime, and the mutant models of one
 # unit differ in a few generated files, so the compiler goes through ccache
@@ -127,8 +130,9 @@ def run(name, toplevel, sources, modules, test_dir, parameters=None, extra_sourc
     sources = with_checkers(sources) + list(extra_sources)
     parameters = parameters or {}
     build_args = BUILD_ARGS + TOP_LEVEL_PUBLIC.get(toplevel, [])
-    key = "\n".join([toplevel] + [str(path) for path in sources] + build_args
-                    + [f"{item}={value}" for item, value in sorted(parameters.items())])
+    # make would keep objects compiled at other levels, so the levels are part of the key
+    key = "\n".join([toplevel, OPT_LEVELS] + [str(path) for path in sources] + build_args
+                     + [f"{item}={value}" for item, value in sorted(parameters.items())])
     model_dir = BUILD / "models" / f"{toplevel}-{hashlib.sha1(key.encode()).hexdigest()[:10]}"
     work_dir = BUILD / name
     runner = get_runner("verilator")
