@@ -134,11 +134,11 @@ def encode_bins(bins):
 class Port:
     """One top-level signal, read and written through its simulator handle.
 
-    The drivers and the monitor touch their ports in nearly every cycle, and cocotb's value
-    property spent more time building Logic and LogicArray objects and checking each write than
-    the rest of the testbench. Writes still go through cocotb's write scheduling, so they land
-    exactly where a value assignment would. Verilator is two-state, so a read never meets X or Z.
-    This uses cocotb 2.1 internals, which is the version .ci/run installs.
+    cocotb's value property builds a Logic or LogicArray on every read and checks every write,
+    which cost more than the rest of the per-cycle drivers and monitors. Writes still go through
+    cocotb's write scheduling, so they land where a value assignment would. Verilator is
+    two-state, so a read never meets X or Z. This relies on cocotb 2.1 internals (the version
+    that .ci/run installs).
     """
 
     __slots__ = ("handle", "sim", "width", "setter", "binary")
