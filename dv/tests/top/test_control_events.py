@@ -253,7 +253,7 @@ class Kind:
         return {(rule.name, offset) for rule in self.rules for offset in rule.points()}
 
     def missing(self):
-        return sorted(self.points() - self.covered, key=lambda point: point[1])
+        return sorted(self.points() - self.covered, key=lambda point: (point[1], point[0]))
 
     def complete(self):
         return self.trials >= MIN_TRIALS and not self.missing()
