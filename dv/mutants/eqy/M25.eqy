@@ -9,7 +9,9 @@ read_slang -I @MUTANT@/rtl @MUTANT@/rtl/mcf_token_step.v @MUTANT@/rtl/mcf_token_
 prep -top mcf_ingress_channel
 flatten
 
-[strategy sby]
-use sby
+# Yosys's own induction, in process, proves the 520 partitions of the flattened
+# channel in about a minute, where one solver process per partition took over 20
+# minutes on a loaded machine
+[strategy sat]
+use sat
 depth 2
-engine smtbmc yices
