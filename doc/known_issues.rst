@@ -124,18 +124,31 @@ Weaknesses found by review, probes or reasoning
      - Overdriving and credit-withholding channels are matched as an
        in-order subsequence of their framed symbols. Their record count is
        checked exactly against the discard counters.
-   * - The model frees a draining ring late
-     - The reference model counts an old ring until the last record read
-       from it leaves, while the block frees the ring when the feeder has
-       read its last symbol. A commit between the two can be predicted
-       MEMORY when memory is tight. Channels that are not matched record by
-       record have their old rings treated as drained at once.
-   * - Failures inside a disable's window in the model
-     - The block treats an acquisition that fails (no pilot, split peak) in
-       the cycle of a disable's acceptance or the cycle after as aborted
-       (ACQ_ABORTED), as the specification says. The reference model has no
-       cycle timing for failures and counts them as ACQ_NO_PILOT or
-       ACQ_SPLIT. No test drives that case.
+   * - Ring read times in the model
+     - The reference model frees an old ring when the testbench reports the
+       read of its last symbol or that symbol's record leaves, and allows
+       both commit outcomes from the last beat plus N/2 cycles until then.
+       The top-level environment does not report reads at a record's first
+       beat yet, so a commit between the read and the record is still
+       predicted MEMORY when memory is tight. Channels that are not matched
+       record by record have their old rings treated as drained at once.
+   * - Disable window in the acquisition model
+     - The acquisition model follows the rule for an attempt that ends in
+       or after a disable's acceptance when it is given both cycles, but no
+       top-level test passes them, so no test drives that case.
+   * - Narrowed mutant tests
+     - Ten rows of the mutant table name one cocotb test of their unit
+       testbench. Each was shown to pass alone on the unchanged RTL when its
+       row was narrowed, but ``make ci`` runs it only inside its whole
+       module.
+   * - Port access through cocotb internals
+     - The top-level environment drives and samples the streams through the
+       simulator handles behind cocotb's own objects, which relies on cocotb
+       2.1's internal names. ``.ci/run`` installs exactly that version.
+   * - Late duplicates in the zero CREDIT sweep
+     - Each point of ``zero_credit_load_at_dispatch`` ends its wait when the
+       due record arrives, so a duplicate record after it is caught at the
+       next point or by the final record count, not at its own point.
    * - ERROR timing against the error itself
      - The specification ties the ERROR bit to the cycle in which its
        counter counts, and gives no delay from the beat or transfer that

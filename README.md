@@ -83,11 +83,11 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator -Wall and slang on the full and the reduced build,
-and on the standalone divider and inverse table) and `make elab` (Yosys elaboration: no
-latch, loop, undriven or multiply driven net) first, and then three targets side by
-side: `make coverage`, `make formal` (the scheduler proofs) and `make mutants` (the
-mutant table of `dv/mutants`). `make coverage` is the only test run of `make ci`. It
+which runs five targets side by side: `make lint` (Verilator -Wall and slang on the
+full and the reduced build, and on the standalone divider and inverse table), `make elab`
+(Yosys elaboration: no latch, loop, undriven or multiply driven net), `make coverage`,
+`make formal` (the scheduler proofs) and `make mutants` (the mutant table of
+`dv/mutants`). `make coverage` is the only test run of `make ci`. It
 runs every unit and top-level testbench once, with assertions on, random initial state
 and line, branch and cover-point coverage, merges the coverage data of all runs with
 `verilator_coverage` and checks it. It prints the line and branch figures of every RTL
@@ -100,7 +100,10 @@ parallel step is sized from `nproc`: pytest runs `nproc` workers, each Verilator
 compiles with a quarter of them, and the mutants run on `nproc` workers beside the tests
 and the proofs. The tests go to the workers one at a time, slowest first
 (`dv/tests/conftest.py`), so that no long run starts last, and the top-level model makes
-only the own level of `mcf_top` public to the testbench.
+only the own level of `mcf_top` public to the testbench. The Verilator models compile
+their evaluation code at -O1, their start-up code at -O0 and the Verilator runtime at
+-O2. At -O2 the evaluation code of the top took over 30 more core-minutes to build and
+ran no faster.
 
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Python 3.11 with
 cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest, pytest-xdist and NumPy. `.ci/run`
@@ -115,21 +118,20 @@ its netlists in Icarus from X (`syn/README.rst`, Gate-level simulation), and
 
 ## Measured results
 
-Every figure below names the target that measured it. The acquisition, tracking and
-fairness figures come from the runs of this design; the demodulator latency, utilization
-and windowing figures were measured before acquisition and tracking were added, and every
-latency figure before the input memory's read grew from one cycle to six. The same tests
-check them against their targets on every run.
+Every figure below names the target that measured it. The latency, utilization,
+acquisition, tracking and fairness figures come from runs of the current design. The
+bins and windowing figures were measured before acquisition and tracking were added.
+The same tests check every figure against its target on every run.
 
 | result | target | measured | make target |
 | --- | --- | --- | --- |
 | Bins against `numpy.fft` of the derotated, windowed symbol, every size, order 0 to 4, full, sparse, tone and low-level records | at least 70 dB SQNR | worst record 88.1 dB | `make test` (`top/test_bins`) |
-| Latency, three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels, with an overdriving and a credit-withholding channel | 4,490 cycles (2T + 5 us) | 3,536 cycles | `make test` (`top/test_latency`) |
-| Latency, 13 channels at 7.68 Msps with 3 at 122.88 Msps | 4,490 cycles | 3,466 cycles | `make test` (`top/test_latency`) |
-| Latency, 16 aligned 2,048-point channels at 30.72 Msps | 72,022 cycles | 14,428 cycles | `make test` (`top/test_latency`) |
-| Latency of a conforming 256-point channel while every other channel acquires, one overdrives and one withholds credits | 4,490 cycles | 3,537 cycles | `make test` (`top/test_acquisition`) |
-| Latency of a conforming 256-point channel with early start marks, beside an overdriving, a withholding and a stalled channel | 4,506 cycles | 3,300 cycles | `make test` (`top/test_fairness`) |
-| FFT utilization while any job is ready, random sizes | at least 95 % | 97.8 % at full load, 99.9 % from a backlog | `make test` (`top/test_utilization`) |
+| Latency, three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels, with an overdriving and a credit-withholding channel | 4,490 cycles (2T + 5 us) | 3,542 cycles | `make test` (`top/test_latency`) |
+| Latency, 13 channels at 7.68 Msps with 3 at 122.88 Msps | 4,490 cycles | 3,446 cycles | `make test` (`top/test_latency`) |
+| Latency, 16 aligned 2,048-point channels at 30.72 Msps | 72,022 cycles | 14,434 cycles | `make test` (`top/test_latency`) |
+| Latency of a conforming 256-point channel while every other channel acquires, one overdrives and one withholds credits | 4,490 cycles | 3,542 cycles | `make test` (`top/test_acquisition`) |
+| Latency of a conforming 256-point channel with early start marks, beside an overdriving, a withholding and a stalled channel | 4,506 cycles | 3,305 cycles | `make test` (`top/test_fairness`) |
+| FFT utilization while any job is ready, random sizes | at least 95 % | 97.8 % at full load, 99.8 % from a backlog | `make test` (`top/test_utilization`) |
 | Hanning SNIR below rectangular at zero offset, 13 dB per carrier | 1.76 dB +- 0.2 dB | 1.767 dB | `make test` (`top/test_window_loss`) |
 | Acquisition accuracy, Hanning, Q = 1, 30 dB, N = 256, 500 attempts on 16 channels at once | RMS error at most 10 % above NumPy double precision, integer offset right in 99 % | RMS 0.00565 spacings against 0.00565 (ratio 1.000), 500 of 500 right | `make test` (`top/test_acquisition`) |
 | Acquisition accuracy as deployed: Hanning, 30 dB, N = 256, offsets over the whole range, split test on at the derived setting, 500 attempts on 16 channels at once | as above | RMS 0.00555 against 0.00555 (ratio 1.000), 500 of 500 right, 122 attempts at Q = 2 (the model 122), 0 near ties | `make test` (`top/test_acquisition`) |
