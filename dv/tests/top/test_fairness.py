@@ -326,17 +326,6 @@ async def credit_add_return_between_read_and_write(dut):
     report(dut, faults)
 
 
-async def records_within(env, channel, count, cycles):
-    """Wait until the channel has sent count records, for at most cycles cycles.
-
-    A record that is due ends the wait as it arrives. A second record after it would still
-    show in the next point's count or in the final record count, so no window follows it.
-    """
-    deadline = cycle_now() + cycles
-    while len(env.scoreboard.records[channel]) < count and cycle_now() < deadline:
-        await ClockCycles(env.dut.clk, min(16, deadline - cycle_now()))
-
-
 @cocotb.test(**watchdog(200_000))
 async def zero_credit_load_at_dispatch(dut):
     """A CREDIT write of 0 swept across the dispatch of the channel's only ready record, which
@@ -365,17 +354,16 @@ async def zero_credit_load_at_dispatch(dut):
         await env.write(channel_base(channel) + CH_CREDIT, 0)
         env.model.credit_load(channel, 0)
         edge = watch.write_edge(channel_base(channel) + CH_CREDIT, mark - 1)
-        await records_within(env, channel, before + 1, 2500)
+        await ClockCycles(dut.clk, 2500)
         early = len(env.scoreboard.records[channel]) > before
         if early:
             count.cycle(start=True)
         count.cycle(load=0)
         env.credits.send(channel, 1)
+        await ClockCycles(dut.clk, 2500)
         if early:
-            await ClockCycles(dut.clk, 2500)
             count.cycle(transfer=1)
         else:
-            await records_within(env, channel, before + 1, 2500)
             count.cycle(transfer=1)
             count.cycle(start=True)
         delivered = len(env.scoreboard.records[channel]) - before
