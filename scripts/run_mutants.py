@@ -109,6 +109,29 @@ def run_mutant(row, work, timeout):
     return "killed", f"killed by {row['test']}"
 
 
+def run_control(test, index, work, timeout):
+    """Run a narrowed test alone on the unchanged RTL. A mutant can count as killed by it
+    only if it passes there, because alone it starts from reset and not after the tests
+    that run before it in its module."""
+    node, cocotb_test = split_test(test)
+    folder = Path(work) / "control" / str(index)
+    shutil.rmtree(folder, ignore_errors=True)
+    build_tag = os.path.relpath(folder / "sim", "build")
+    environment = dict(os.environ, MCF_RTL_DIR=str(Path("rtl").resolve()), MCF_BUILD_TAG=build_tag,
+                       MCF_BUILD_JOBS="1", MCF_COVERAGE="0",
+                       COCOTB_TEST_FILTER="^" + re.escape(cocotb_test) + "$")
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", node]
+    try:
+        result = subprocess.run(command, env=environment, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "test.log").write_text(result.stdout + result.stderr, encoding="utf-8")
+    outcomes = cocotb_outcomes(Path("build") / build_tag)
+    return result.returncode == 0 and outcomes.get(cocotb_test) is False
+
+
 def prove_equivalent(row, work, timeout):
     """Run the row's eqy proof, if it has one, between rtl/ and the mutated copy."""
     template = Path("dv/mutants/eqy") / f"{row['id']}.eqy"
@@ -159,9 +182,15 @@ def main():
         rows_of_file[test_file] = rows_of_file.get(test_file, 0) + 1
         wave[row["id"]] = rows_of_file[test_file]
     ready.sort(key=lambda row: (wave[row["id"]], not whole_run(row)))
+    narrowed = sorted({row["test"] for row in ready if split_test(row["test"])[1]})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        controls = pool.map(lambda item: run_control(item[1], item[0], args.work, args.timeout),
+                            enumerate(narrowed))
         outcomes = dict(zip((row["id"] for row in ready),
                             pool.map(lambda row: run_one(row, args.work, args.timeout), ready)))
+        passes_alone = dict(zip(narrowed, controls))
+    for test in narrowed:
+        print(f"control: {test} {'passes' if passes_alone[test] else 'FAILS'} alone on the unchanged RTL")
 
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0, "gone": 0,
               "waiting": 0}
@@ -171,6 +200,8 @@ def main():
             print(f"{row['id']}: waiting, its unit's tests have not joined the run")
             continue
         outcome, note = outcomes[row["id"]]
+        if outcome == "killed" and not passes_alone.get(row["test"], True):
+            outcome, note = "error", f"{row['test']} fails alone on the unchanged RTL (not a kill)"
         if outcome == "survived" and row["id"] in waived:
             outcome, note = "waived", f"survived, waived: {waived[row['id']]}"
         counts[outcome] += 1

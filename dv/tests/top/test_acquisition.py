@@ -116,7 +116,7 @@ def symbol_cycles(setup):
 
 # Waits
 async def pause(dut, cycles):
-    """Same edge as ClockCycles(dut.clk, cycles)."""
+    """Wait until the rising edge at which cycle_now() has grown by cycles."""
     # ClockCycles resumes its caller at every edge, so a long wait costs as much Python as a
     # driver. We let a timer cover all but the last two edges and count those against
     # cycle_now(), which ends on the same edge whether the timer runs before or after the clock.
@@ -590,7 +590,15 @@ class EventWatch:
 
     async def wait_event(self, channel, mask, timeout_cycles, step=None):
         sighting = await self.next(channel, mask, timeout_cycles)
-        return sighting.bits & mask if sighting is not None else 0
+        if sighting is not None:
+            return sighting.bits & mask
+
+        # EVENT read once more, so that a bit that irq never announced still counts
+        address = channel_base(channel) + CH_EVENT
+        bits = (await self.env.read(address)) & mask
+        if bits:
+            await self.env.write(address, bits)
+        return bits
 
     def untaken(self, channel):
         return [s for s in self.sightings[channel] if not s.taken and s.bits & ACQ_EVENTS]
