@@ -136,20 +136,10 @@ Weaknesses found by review, probes or reasoning
      - The acquisition model follows the rule for an attempt that ends in
        or after a disable's acceptance when it is given both cycles, but no
        top-level test passes them, so no test drives that case.
-   * - Narrowed mutant tests
-     - Ten rows of the mutant table name one cocotb test of their unit
-       testbench. Each was shown to pass alone on the unchanged RTL when its
-       row was narrowed, but ``make ci`` runs it only inside its whole
-       module.
    * - Port access through cocotb internals
      - The top-level environment drives and samples the streams through the
        simulator handles behind cocotb's own objects, which relies on cocotb
        2.1's internal names. ``.ci/run`` installs exactly that version.
-   * - Late duplicates in the zero CREDIT sweep
-     - Each point of ``zero_credit_load_at_dispatch`` ends its wait when the
-       due record arrives, so a duplicate record after it is caught at the
-       next point or by the final record count, not at its own point.
-   * - ERROR timing against the error itself
      - The specification ties the ERROR bit to the cycle in which its
        counter counts, and gives no delay from the beat or transfer that
        caused it. ``top/test_control_events.py`` measured 5 cycles after a
