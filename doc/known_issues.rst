@@ -15,10 +15,14 @@ Release checks not complete
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Four runs have signed off: the first FFT stage with its rotator,
-       one tap combination of the combiner, the divider and the estimator's
-       weighted sums (``first_stage``, ``window_taps``, ``divider``,
-       ``accumulate``). The other runs of the list in ``syn/README.rst``
+     - Five runs have signed off: the first FFT stage with its rotator,
+       one tap combination of the combiner, the divider, the estimator's
+       weighted sums and the derotator's rotator (``first_stage``,
+       ``window_taps``, ``divider``, ``accumulate``, ``rotator``). The
+       retention run misses hold at the macros' write pins after four
+       attempts (best -171.8 ps after repair, still repairing), and the
+       reorder run has not finished detailed routing in three (its router
+       needed 17.5 GB). The other runs of the list in ``syn/README.rst``
        (Layout) have not finished. Their state is given there, run by run.
    * - FFT parts in no layout run
      - Lane stages 2 to 9 with their three other rotators (smaller copies of
