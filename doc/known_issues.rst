@@ -15,10 +15,11 @@ Release checks not complete
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Five runs have signed off: the first FFT stage with its rotator,
+     - Six runs have signed off: the first FFT stage with its rotator,
        one tap combination of the combiner, the divider, the estimator's
-       weighted sums and the derotator's rotator (``first_stage``,
-       ``window_taps``, ``divider``, ``accumulate``, ``rotator``). The
+       weighted sums, the derotator's rotator and the tracking loop
+       (``first_stage``, ``window_taps``, ``divider``, ``accumulate``,
+       ``rotator``, ``track_loop``). The
        retention run misses hold at the macros' write pins after four
        attempts (best -171.8 ps after repair, still repairing), and the
        reorder run has not finished detailed routing in three (its router

@@ -149,6 +149,7 @@ The same tests check every figure against its target on every run.
 | Layout of the shared divider (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,630 cells, WC setup +1,091.1 ps and hold +45.2 ps, BC setup +1,449.4 ps and hold +23.2 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=divider` |
 | Layout of the estimator's weighted sums (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,244 cells, WC setup +379.1 ps and hold +96.5 ps, BC setup +1,046.9 ps and hold +33.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=accumulate` |
 | Layout of the derotator's sample rotator (a block of the derotator run), ASAP7, 491.52 MHz | as above | 11,184 cells, WC setup +272.6 ps and hold +64.8 ps, BC setup +996.7 ps and hold +30.4 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=rotator` |
+| Layout of the tracking loop at 4 channels, ASAP7, 491.52 MHz | as above | 14,385 cells, WC setup +451.4 ps and hold +65.9 ps, BC setup +1,126.4 ps and hold +31.3 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_loop` |
 | Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), no path left out; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
@@ -159,4 +160,4 @@ in the instrumented test run, against an aim of 60 minutes. That run failed at i
 three seeds of the acquisition smoke test, whose commit lacked loop gains and is now written
 with them; every other check of it passed. On the final code it passed in 24.1 minutes on eight cores, with 325 test items. The layout (`make pnr`) has
 signed off the first FFT stage, one tap combination of the window combiner, the divider,
-the estimator's weighted sums and the rotator so far. See `doc/known_issues.rst`.
+the estimator's weighted sums, the rotator and the tracking loop so far. See `doc/known_issues.rst`.
