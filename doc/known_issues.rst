@@ -59,15 +59,17 @@ Targets and aims not met
    * - Item
      - Reason and current state
    * - ``make ci`` within 60 minutes on two cores
-     - Not met. The accuracy runs now run 16 channels at once, the
-       top-level model makes only its own level public, and the tests start
-       slowest first, but ``.ci/run`` under ``taskset -c 0,1`` still took
-       85.4 minutes (84.2 of them the instrumented test run, with the
-       mutants and proofs beside it), on a machine whose other six cores
-       were busy with layout and synthesis. That run failed at its end on
-       three seeds of one unit test (a commit without loop gains, fixed
-       since). The unit tests, about 34 CPU minutes with coverage, are now
-       the largest part.
+     - Not met after two attempts. The best run took 77.3 minutes under
+       ``taskset -c 0,1`` (77.0 of them the instrumented test run), on a
+       machine whose other six cores ran layout. The first attempt ran the
+       accuracy runs on 16 channels at once, made only the top model's own
+       level public and started the slowest tests first (85.4 minutes). The
+       second cut Python work per cycle in the top-level and unit
+       testbenches, narrowed ten mutant rows to their killing test and moved
+       one equivalence proof to Yosys's own induction. The rest is mostly
+       the Verilator model of the top (about two thirds of a top-level
+       test's CPU, a tenth of that in the runtime's assertion-enable calls)
+       and cocotb's task switching at every cycle.
    * - u_acquisition below 60,000 cells
      - About 97,000 cells after the gather's taps were shared. The coarse
        search holds 57,000 of them, mostly its two per-shift sum RAMs,

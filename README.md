@@ -141,7 +141,7 @@ The same tests check every figure against its target on every run.
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
 | Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
 | Mutants, 42 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 35 killed, 6 proved equivalent (eqy), 1 waived | `make mutants` |
-| Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,492 of 1,494), 99.3 % of branches (1,269 of 1,278) | `make coverage` |
+| Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,492 of 1,494), 99.4 % of branches (1,270 of 1,278) | `make coverage` |
 | Cover points of the test plan in the bound checkers | every one hit | 133 of 133 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
 | Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
@@ -154,10 +154,8 @@ The same tests check every figure against its target on every run.
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), no path left out; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
 
-`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) took 85.4 minutes on
-two cores (`taskset -c 0,1`, the other six cores busy with layout and synthesis), 84.2 of them
-in the instrumented test run, against an aim of 60 minutes. That run failed at its end on
-three seeds of the acquisition smoke test, whose commit lacked loop gains and is now written
-with them; every other check of it passed. On the final code it passed in 24.1 minutes on eight cores, with 325 test items. The layout (`make pnr`) has
-signed off the first FFT stage, one tap combination of the window combiner, the divider,
-the estimator's weighted sums, the rotator and the tracking loop so far. See `doc/known_issues.rst`.
+`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed in 77.3 minutes
+on two cores (`taskset -c 0,1`, the other six cores busy with layout runs), 77.0 of them in
+the instrumented test run with 388 test items, against an aim of 60 minutes. The layout
+(`make pnr`) has signed off the first FFT stage, one tap combination of the window combiner,
+the divider, the estimator's weighted sums, the rotator and the tracking loop so far. See `doc/known_issues.rst`.
