@@ -23,6 +23,15 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from model import mcf_model as mm  # noqa: E402
+from model.mcf_model import (  # noqa: E402
+    EVENT_ACQ_DONE,
+    EVENT_ACQ_FAILED,
+    EVENT_COMMIT_ACCEPTED,
+    EVENT_COMMIT_REJECTED,
+    EVENT_ERROR,
+    EVENT_LOCK_LOST,
+    EVENT_LOCKED,
+)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext.axi")
 
@@ -70,14 +79,6 @@ STATUS_CHECKING = 1 << 1
 STATUS_DRAINING = 1 << 5
 STATUS_ENABLED = 1 << 8
 STATUS_STATE_SHIFT = 6
-
-EVENT_COMMIT_ACCEPTED = 1 << 0
-EVENT_COMMIT_REJECTED = 1 << 1
-EVENT_ACQ_DONE = 1 << 2
-EVENT_ACQ_FAILED = 1 << 3
-EVENT_LOCKED = 1 << 4
-EVENT_LOCK_LOST = 1 << 5
-EVENT_ERROR = 1 << 6
 
 
 def watchdog(cycles):
