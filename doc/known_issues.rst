@@ -23,8 +23,10 @@ Release checks not complete
        retention run misses hold at the macros' write pins after four
        attempts (best -171.8 ps after repair, still repairing), and the
        reorder run has not finished detailed routing in three (its router
-       needed 17.5 GB). The other runs of the list in ``syn/README.rst``
-       (Layout) have not finished. Their state is given there, run by run.
+       needed 17.5 GB). The derotator and scheduler runs were stopped in
+       detailed routing, unfinished. The other runs of the list in
+       ``syn/README.rst`` (Layout) have not finished. Their state is given
+       there, run by run.
    * - FFT parts in no layout run
      - Lane stages 2 to 9 with their three other rotators (smaller copies of
        the laid-out pair), the pipeline's job FIFO and the FFT's wiring.
@@ -35,9 +37,10 @@ Release checks not complete
        pilot tables are flops, so no layout run has them on macros.
    * - Units laid out with blocks
      - The acquisition, estimator, derotator and combiner runs read their
-       largest children as blocks from the children's own runs. They have
-       been run only to the floorplan (and the combiner to a timing check),
-       so routing to block pins and hold at block inputs are untried.
+       largest children as blocks from the children's own runs. Only the
+       derotator has gone past the floorplan, through global routing with
+       no setup or hold violation at its block pins. Its detailed routing
+       has not finished.
    * - Full-size input memory layout
      - ``make pnr PNR_UNIT=input_memory`` maps to 58,401 cells and 320
        macros, past the 40,000 cells of the other runs. The flow's macro
