@@ -156,6 +156,7 @@ The same tests check every figure against its target on every run.
 
 `make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed in 77.3 minutes
 on two cores (`taskset -c 0,1`, the other six cores busy with layout runs), 77.0 of them in
-the instrumented test run with 388 test items, against an aim of 60 minutes. The layout
+the instrumented test run with 388 test items, against an aim of 60 minutes. On the final
+code it passed in 21.0 minutes on eight cores. The layout
 (`make pnr`) has signed off the first FFT stage, one tap combination of the window combiner,
 the divider, the estimator's weighted sums, the rotator and the tracking loop so far. See `doc/known_issues.rst`.
