@@ -69,25 +69,33 @@ def run_one(row, work, timeout):
     return outcome, f"{note} ({time.monotonic() - start:.0f} s)"
 
 
-def run_mutant(row, work, timeout):
-    copy = prepare(row, work)
-    if copy is None:
-        return "gone", f"line gone from {row['file']}, the row leaves the table"
-    build_tag = os.path.relpath(copy / "sim", "build")
-    node, cocotb_test = split_test(row["test"])
-    # Mutants run side by side, so each build compiles on one core. A mutant is
-    # killed by its first failing cocotb test, so the run stops there.
-    environment = dict(os.environ, MCF_RTL_DIR=str((copy / "rtl").resolve()),
-                       MCF_BUILD_TAG=build_tag, MCF_BUILD_JOBS="1", MCF_COVERAGE="0",
-                       COCOTB_MAX_FAILURES="1")
+def run_test(test, rtl, build_tag, timeout):
+    """Run a row's test against a copy of rtl/; the finished pytest, or None on a time-out.
+
+    Runs go side by side, so each build compiles on one core. A run stops at its first
+    failing cocotb test, which is all a kill needs.
+    """
+    node, cocotb_test = split_test(test)
+    environment = dict(os.environ, MCF_RTL_DIR=str(Path(rtl).resolve()), MCF_BUILD_TAG=build_tag,
+                       MCF_BUILD_JOBS="1", MCF_COVERAGE="0", COCOTB_MAX_FAILURES="1")
     environment.pop("COCOTB_TEST_FILTER", None)
     if cocotb_test:
         environment["COCOTB_TEST_FILTER"] = "^" + re.escape(cocotb_test) + "$"
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", node]
     try:
-        result = subprocess.run(command, env=environment, capture_output=True, text=True,
-                                timeout=timeout)
+        return subprocess.run(command, env=environment, capture_output=True, text=True,
+                              timeout=timeout)
     except subprocess.TimeoutExpired:
+        return None
+
+
+def run_mutant(row, work, timeout):
+    copy = prepare(row, work)
+    if copy is None:
+        return "gone", f"line gone from {row['file']}, the row leaves the table"
+    build_tag = os.path.relpath(copy / "sim", "build")
+    result = run_test(row["test"], copy / "rtl", build_tag, timeout)
+    if result is None:
         return "error", "wall-clock time-out (not a kill)"
     log = result.stdout + result.stderr
     (copy / "test.log").write_text(log, encoding="utf-8")
@@ -102,6 +110,7 @@ def run_mutant(row, work, timeout):
                    and path.read_bytes()[:4] == b"\x7fELF"]
     if not executables:
         return "error", "the mutant did not build (not a kill)"
+    cocotb_test = split_test(row["test"])[1]
     if cocotb_test:
         # A filter that matches nothing also fails the node, so that is no kill
         if not cocotb_outcomes(build).get(cocotb_test):
@@ -113,23 +122,16 @@ def run_control(test, index, work, timeout):
     """Run a narrowed test alone on the unchanged RTL. A mutant can count as killed by it
     only if it passes there, because alone it starts from reset and not after the tests
     that run before it in its module."""
-    node, cocotb_test = split_test(test)
     folder = Path(work) / "control" / str(index)
     shutil.rmtree(folder, ignore_errors=True)
     build_tag = os.path.relpath(folder / "sim", "build")
-    environment = dict(os.environ, MCF_RTL_DIR=str(Path("rtl").resolve()), MCF_BUILD_TAG=build_tag,
-                       MCF_BUILD_JOBS="1", MCF_COVERAGE="0",
-                       COCOTB_TEST_FILTER="^" + re.escape(cocotb_test) + "$")
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", node]
-    try:
-        result = subprocess.run(command, env=environment, capture_output=True, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
+    result = run_test(test, "rtl", build_tag, timeout)
+    if result is None:
         return False
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "test.log").write_text(result.stdout + result.stderr, encoding="utf-8")
     outcomes = cocotb_outcomes(Path("build") / build_tag)
-    return result.returncode == 0 and outcomes.get(cocotb_test) is False
+    return result.returncode == 0 and outcomes.get(split_test(test)[1]) is False
 
 
 def prove_equivalent(row, work, timeout):
