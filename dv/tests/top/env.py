@@ -1053,14 +1053,20 @@ class TopEnv:
         base = channel_base(channel) + CH_RESULT
         return await self.read(base), await self.read(base + 4)
 
+    async def take_events(self, channel, mask):
+        """Read EVENT once; clears the bits of mask that are set and returns them."""
+        address = channel_base(channel) + CH_EVENT
+        seen = (await self.read(address)) & mask
+        if seen:
+            await self.write(address, seen)
+        return seen
+
     async def wait_event(self, channel, mask, timeout_cycles, step=32):
         """Poll EVENT until a bit of mask is set; clears those bits and returns them (0 on timeout)."""
-        address = channel_base(channel) + CH_EVENT
         start = cycle_now()
         while cycle_now() - start < timeout_cycles:
-            seen = (await self.read(address)) & mask
+            seen = await self.take_events(channel, mask)
             if seen:
-                await self.write(address, seen)
                 return seen
             await ClockCycles(self.dut.clk, step)
         return 0

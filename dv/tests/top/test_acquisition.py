@@ -594,11 +594,7 @@ class EventWatch:
             return sighting.bits & mask
 
         # EVENT read once more, so that a bit that irq never announced still counts
-        address = channel_base(channel) + CH_EVENT
-        bits = (await self.env.read(address)) & mask
-        if bits:
-            await self.env.write(address, bits)
-        return bits
+        return await self.env.take_events(channel, mask)
 
     def untaken(self, channel):
         return [s for s in self.sightings[channel] if not s.taken and s.bits & ACQ_EVENTS]
