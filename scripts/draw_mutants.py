@@ -13,6 +13,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+from run_mutants import find_line
+
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|state|count|pointer|full|empty|grant|own|"
     r"credit|enable|first|last|pending|busy|drain|commit|apply"
@@ -85,7 +87,14 @@ def main():
 
     table = Path(args.table)
     existing = list(csv.DictReader(table.open())) if table.exists() else []
-    taken = {(row["file"], row["line"]) for row in existing}
+    # A row takes the line that the run would mutate, which may have moved since its draw
+    taken = set()
+    for row in existing:
+        path = Path(row["file"])
+        if path.is_file():
+            index = find_line(path.read_text(encoding="utf-8").splitlines(), row)
+            if index is not None:
+                taken.add((row["file"], str(index + 1)))
     rows = [row for row in candidate_lines(args.rtl)
             if (row[0], str(row[1])) not in taken
             and (not args.units or any(Path(row[0]).name.startswith(u) for u in args.units))]

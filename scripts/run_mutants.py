@@ -2,9 +2,12 @@
 """Apply each mutant of the table to a copy of the RTL and run its test.
 
 A mutant is killed when its test fails. A build error or a wall-clock
-time-out is reported as such and never counts as a kill. A row whose line is
-gone from its file leaves the table. Rows without a test have not joined the
-run yet and are listed as waiting.
+time-out is reported as such and never counts as a kill. Lines are compared
+with runs of spaces and tabs collapsed, so a reformat keeps every row. A row
+whose old text is not found in its file is an error and fails the run until
+the row is taken out of the table by hand, with the reason in the commit
+message. Rows without a test have not joined the run yet and are listed as
+waiting.
 """
 import argparse
 import csv
@@ -19,20 +22,41 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 
+def collapse(text):
+    return re.sub(r"[ \t]+", " ", text).strip()
+
+
+def find_line(lines, row):
+    """Index of the row's old text in lines, or None if it is not there.
+
+    The line may have moved with edits above it, so the nearest line with the old
+    text is taken when the row's own line number no longer holds it.
+    """
+    old = collapse(row["old"])
+    index = int(row["line"]) - 1
+    if index < len(lines) and collapse(lines[index]) == old:
+        return index
+    matches = [number for number, text in enumerate(lines) if collapse(text) == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
+
+
+def line_found(row):
+    path = Path(row["file"])
+    if not path.is_file():
+        return False
+    return find_line(path.read_text(encoding="utf-8").splitlines(), row) is not None
+
+
 def prepare(row, work):
-    """Copy rtl/ and plant the fault; return the copy, or None if the line is gone."""
+    """Copy rtl/ and plant the fault; return the copy."""
     copy = Path(work) / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree("rtl", copy / "rtl")
     target = copy / row["file"]
     lines = target.read_text(encoding="utf-8").splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved with edits above it: take the nearest line with the old text
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return None
-        index = min(matches, key=lambda number: abs(number - index))
+    index = find_line(lines, row)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines), encoding="utf-8")
@@ -91,8 +115,6 @@ def run_test(test, rtl, build_tag, timeout):
 
 def run_mutant(row, work, timeout):
     copy = prepare(row, work)
-    if copy is None:
-        return "gone", f"line gone from {row['file']}, the row leaves the table"
     build_tag = os.path.relpath(copy / "sim", "build")
     result = run_test(row["test"], copy / "rtl", build_tag, timeout)
     if result is None:
@@ -160,11 +182,17 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
-    parser.add_argument("--only", nargs="*")
+    parser.add_argument("--only", nargs="+", metavar="ID",
+                        help="run only these rows (and the control runs of their narrowed tests)")
     args = parser.parse_args()
 
-    rows = [row for row in csv.DictReader(open(args.table))
-            if not args.only or row["id"] in args.only]
+    rows = list(csv.DictReader(open(args.table)))
+    if args.only:
+        unknown = set(args.only) - {row["id"] for row in rows}
+        if unknown:
+            parser.error(f"no such rows in {args.table}: {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in args.only]
+    missing = {row["id"] for row in rows if not line_found(row)}
     waiver_file = Path(args.table).with_name("waivers.csv")
     waived = {}
     if waiver_file.exists():
@@ -176,7 +204,8 @@ def main():
     def whole_run(row):
         return row["id"] in waived or (Path("dv/mutants/eqy") / f"{row['id']}.eqy").exists()
 
-    ready = sorted((row for row in rows if row["test"]), key=lambda row: not whole_run(row))
+    ready = sorted((row for row in rows if row["test"] and row["id"] not in missing),
+                   key=lambda row: not whole_run(row))
     rows_of_file = {}
     wave = {}
     for row in ready:
@@ -194,9 +223,13 @@ def main():
     for test in narrowed:
         print(f"control: {test} {'passes' if passes_alone[test] else 'FAILS'} alone on the unchanged RTL")
 
-    counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0, "gone": 0,
-              "waiting": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0, "waiting": 0}
     for row in rows:
+        if row["id"] in missing:
+            counts["error"] += 1
+            print(f"{row['id']}: error, old text not found in {row['file']}, "
+                  "the row must be taken out of the table by hand")
+            continue
         if not row["test"]:
             counts["waiting"] += 1
             print(f"{row['id']}: waiting, its unit's tests have not joined the run")
