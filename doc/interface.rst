@@ -151,6 +151,13 @@ needs at least two tokens. If they are there, the beat pays two and goes on
 to framing, otherwise it is dropped. So a channel that sends no faster than
 RATE, with bursts of at most DEPTH samples, never loses a beat.
 
+Within a cycle, a beat is checked against the tokens held at the start of
+the cycle, and the payment, the gain and the limit to DEPTH follow in that
+order, so a beat never uses the gain of its own cycle. A commit applied at a
+start mark keeps the tokens. Its start-mark beat is checked against the
+tokens before the apply, the count is then limited to the new DEPTH, and the
+payment, gain and limit of that cycle use the new RATE and DEPTH.
+
 A start mark without tokens still starts its symbol, which is then
 discarded (DROP_POLICED and DISCARD_POLICED). It still ends an unfinished
 previous symbol (DISCARD_SHORT) and still applies a pending commit.
@@ -181,7 +188,7 @@ kept, so such beats are lost without a count.
      - Dropped
      - DROP_DISABLED
    * - Beat of an enabled channel outside any symbol (before its first start
-       mark, or after a completed symbol)
+       mark, or after a completed symbol) that has two tokens
      - Dropped
      - DROP_IDLE
    * - Beat without two tokens
@@ -244,8 +251,9 @@ phase at its start mark is
 
 where f_(j-1) is the previous job's frequency. The first job after the
 channel is enabled has phi = 0. Job j takes the pending frequency if there is
-one (f_j), else keeps f_(j-1). Useful sample n (n = 0 to N-1), which is sample
-CP + n after the start mark, is multiplied by
+one (f_j), else keeps f_(j-1). The frequency in use and a pending frequency
+both survive a disable and the next enable. Useful sample n (n = 0 to N-1),
+which is sample CP + n after the start mark, is multiplied by
 
    exp(-j 2 pi (phi_j + f_j (CP + n)) / 2^32).
 
@@ -290,9 +298,8 @@ in input LSBs and w[n] the window, bin k times 2^e equals
 
    Y(k) = sum over n of x[n] w[n] exp(-j 2 pi n k / N)
 
-to at least 70 dB SQNR over the record (the error energy of all bins against
-the energy of Y). The window of order M (0 to 4, chosen per channel) is the
-Rife-Vincent class-I window
+within the error given below. The window of order M (0 to 4, chosen per
+channel) is the Rife-Vincent class-I window
 
    w[n] = sum for m = 0..M of (-1)^m a_m cos(2 pi m n / N),
    a_0 = 1, a_m = 2 C(2M, M-m) / C(2M, M) for m >= 1,
@@ -307,6 +314,16 @@ unwindowed bins X(k) divided by 2^e lies in [2^20, 2^21). The windowed bins
 then fit in 24 bits for every order, because the sum of ``|c_m|`` is below 4. A
 record whose bins are all zero carries e = -20 - s, with s the symbol's
 shift.
+
+In every record, the RMS error per bin (bin k times 2^e against Y(k), over
+the N bins) is at most 128 x 2^e + 2 sqrt(N) x 2^-s input LSBs. The first
+term comes from rounding inside the FFT at the level of its largest bin, the
+second from rounding the derotated samples and the FFT's first stages to
+2^-s input LSBs. For a symbol whose power is spread over the symbol, as an
+OFDM symbol's is, the bins meet at least 70 dB SQNR (the error energy of all
+bins against the energy of Y). A symbol whose power sits in a few samples,
+or where the window is small, can fall below that, because the error does
+not shrink with the windowed power.
 
 Records of one channel leave in the order of their symbols. Records of
 different channels may interleave only at record boundaries, because the
@@ -337,9 +354,9 @@ since the reset are in the block's count, and every record it received took
 one of them, so the amount is exactly the credits the reset voided. It does
 not change when a credit is returned or a record arrives, so a transfer or
 a record between the host's read of the counts and its CREDIT_ADD write is
-neither lost nor counted twice. A CREDIT_ADD write, a credit transfer and the start
-of a record of the same channel in one cycle all take effect, and the count
-is limited to 0 to 255. A CREDIT write loads the count and is meant for a
+neither lost nor counted twice. A CREDIT_ADD write, a credit transfer and
+the start of a record of the same channel in the same cycle all take
+effect, and the count is limited to 0 to 255. A CREDIT write loads the count and is meant for a
 quiet equalizer. A CREDIT write and a transfer in the same cycle give the
 written count plus the transfer.
 
@@ -372,8 +389,7 @@ numbers at 0 and its phase at 0.
 
 Jobs already accepted keep their parameters. A disabled channel's accepted
 symbols are still processed and sent. A symbol that is still arriving when
-its channel is disabled is dropped without a count. A commit applied at a
-pilot start mark keeps the token count, limited to the new DEPTH.
+its channel is disabled is dropped without a count.
 
 Commit checks
 ~~~~~~~~~~~~~
@@ -554,7 +570,8 @@ is still acquiring and owns no buffer is started, the lowest free buffer is
 granted to that channel and the pilot's derotated samples are copied into
 it, while the pilot is also processed as a record. If no buffer is free, the
 attempt is skipped and counted (ACQ_SKIPPED), and the record is sent as
-usual.
+usual. An acquisition pilot of a channel whose own attempt is still under
+way in its buffer is only sent as a record and counts nothing.
 
 A skipped channel is queued by age. A buffer that is freed while the queue
 is not empty is reserved for the oldest queued channel, which takes it at its
@@ -958,9 +975,10 @@ Addresses are byte addresses. Accesses are 32 bits wide and word aligned,
 and address bits 1:0 are ignored. An access to an address that is not listed
 (including the blocks of channels at or above ``NUM_CHANNELS``) gets SLVERR
 and has no side effect. A write to a read-only register is ignored with
-OKAY. Write strobes select the bytes written in RW registers, and a RW1C or
-command bit acts only when its byte strobe is set. Reset values are 0 unless
-given. Bits not listed read 0 and ignore writes.
+OKAY, and a read of a write-only register (CONTROL, COMMIT, CREDIT_ADD)
+returns 0 with OKAY. Write strobes select the bytes written in RW registers,
+and a RW1C or command bit acts only when its byte strobe is set. Reset
+values are 0 unless given. Bits not listed read 0 and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1090,7 +1108,8 @@ shadow configuration (RW). Hardware uses them only after a commit.
      - NCO_FREQUENCY
      - RW
      - [31:0] host-tuned frequency. A write makes it pending. Reads return
-       the last value written.
+       the host's last write, never a word of the acquisition or the loop.
+       Every frequency shows in NCO_CURRENT once a record job has taken it.
    * - 0x34
      - NCO_CURRENT
      - RO
@@ -1150,10 +1169,17 @@ transfer one cycle later than this.
 
 At the host port a write takes effect at the end of the cycle before
 ``s_axil_bvalid`` rises for it, so the new value reads from the cycle in
-which BVALID rises. A read returns the registers as they stood two cycles
-before ``s_axil_rvalid`` rises for it, which we call its sample cycle. A
-value that is "set in cycle t" is seen by every read whose sample cycle is
-t or later.
+which BVALID rises. CREDIT and CREDIT_ADD writes take effect one cycle
+later, at the end of the cycle in which BVALID rises, and read back from the
+cycle after it. That BVALID cycle is the cycle that `Credits`_ and
+`Concurrent access`_ mean when a credit write meets a transfer or a record
+start in the same cycle. For example, a CREDIT load of 100 with a transfer
+of 5 in its BVALID cycle leaves 105, and with the transfer one cycle earlier
+it leaves 100.
+
+A read returns the registers as they stood two cycles before
+``s_axil_rvalid`` rises for it, which we call its sample cycle. A value that
+is "set in cycle t" is seen by every read whose sample cycle is t or later.
 
 The rule is the same for every bit. An EVENT bit is set in the same cycle
 as the counter that counts its event, or for a commit in the cycle in which
@@ -1232,66 +1258,91 @@ BVALID rises.
 Counters
 ~~~~~~~~
 
+A counter counts in the cycle given below, counted from the beat, transfer
+or event that causes the count, and a read returns the new value when its
+sample cycle is that cycle or later. A, B, F and D are the cycles of Event
+timing, and S is the cycle of the start-mark beat at which a commit applies.
+
 .. list-table::
    :header-rows: 1
 
    * - Id
      - Name
      - Counts
+     - Cycle of the count
    * - 0
      - DROP_DISABLED
      - beats for a disabled channel
+     - beat + 5
    * - 1
      - DROP_IDLE
      - beats outside a symbol
+     - beat + 5
    * - 2
      - DROP_POLICED
      - beats without tokens
+     - beat + 5
    * - 3
      - DISCARD_POLICED
      - symbols that lost a beat to policing
+     - beat + 5
    * - 4
      - DISCARD_SHORT
      - symbols cut short by a start mark
+     - start-mark beat + 5
    * - 5
      - DISCARD_RESERVED
      - symbols of the reserved type
+     - start-mark beat + 5
    * - 6
      - DISCARD_OVERRUN
      - symbols lost to a full ring or job queue
+     - beat that finds the ring or queue full + 5
    * - 7
      - SYMBOL_ACCEPTED
      - accepted symbols
+     - last useful beat + 9
    * - 8
      - RECORD_SENT
      - records sent
+     - ``tlast`` handshake + 3
    * - 9
      - CREDIT_OVERFLOW
      - credit transfers that saturated
+     - transfer + 3
    * - 10
      - ACQ_SKIPPED
      - acquisition attempts without a free buffer
+     - start of the pilot's record job (the cycle in which it takes its
+       credit) + 4
    * - 11
      - ACQ_SUCCESS
      - acquisitions written back
+     - B + 3
    * - 12
      - ACQ_NO_PILOT
      - attempts with no peak over the threshold
+     - F + 3
    * - 13
      - ACQ_SPLIT
      - attempts that failed on a split peak
+     - F + 3
    * - 14
      - ACQ_ABORTED
      - attempts aborted by a commit or disable
+     - A + 5 for a disable, S + 6 for an apply at a start mark
    * - 15
      - STALE_EPOCH
      - tracking estimates of an older epoch
+     - D + 3
    * - 16
      - STALE_GENERATION
      - tracking estimates of an older configuration generation
+     - D + 3
    * - 17
      - LOCK_LOSS
      - losses of lock
+     - D + 3
 
 Pilot tables
 ~~~~~~~~~~~~
@@ -1336,6 +1387,11 @@ Concurrent access
      - Applied at the next pilot start mark
    * - COMMIT written while CHECKING
      - Ignored
+   * - Host write of a shadow register while the channel's commit is
+       checked or pending
+     - The apply uses the values that the check read when it started. A
+       write after the acceptance waits for the next commit, and for a
+       write while CHECKING is set the order is free.
    * - Host pilot table write while the channel's commit is pending
      - SLVERR, the table is unchanged (the check has already run)
    * - Host pilot table write while a check reads the table or an apply copies
@@ -1362,7 +1418,8 @@ Reset
 There is one clock domain and one reset, and a reset acts on the whole
 block. While ``rst_n`` is low, ``s_axis_tready``, ``s_axis_credit_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low and
-``m_axis_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
+``m_axis_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low. ``irq``
+is registered, so it is low from the second cycle of a reset on.
 After reset every register holds its reset value, every channel is disabled,
 every credit, accepted symbol, record in flight and partial output record is
 gone, and all counters are 0. A record cut by a reset is not completed, so

@@ -150,11 +150,6 @@ Weaknesses found by review, probes or reasoning
      - The top-level environment drives and samples the streams through the
        simulator handles behind cocotb's own objects, which relies on cocotb
        2.1's internal names. ``.ci/run`` installs exactly that version.
-     - The specification ties the ERROR bit to the cycle in which its
-       counter counts, and gives no delay from the beat or transfer that
-       caused it. ``top/test_control_events.py`` measured 5 cycles after a
-       beat for a disabled channel and 3 after an overflowing credit
-       transfer, and checks only the tie to the counter.
    * - Timing is known before placement only for most units
      - ``make synth`` times the netlists without wires, and only the units of
        the layout runs have been timed after placement.
@@ -198,10 +193,6 @@ Weaknesses found by review, probes or reasoning
        disable was accepted in that cycle or the cycle before, so the
        loop's second check of the same case is reached only by its unit
        testbench.
-   * - A pending NCO word across a disable
-     - ``disable_at_write_back`` assumes that a pending NCO frequency
-       survives a disable and the next enable. The block and the model do
-       this, but the specification does not say so outright.
    * - Event reads aimed on a four-cycle frame
      - ``top/test_control_events.py`` aims its reads for ACQ_DONE, LOCKED
        and LOCK_LOST at one phase of a four-cycle frame, which held in every

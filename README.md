@@ -125,11 +125,11 @@ The same tests check every figure against its target on every run.
 
 | result | target | measured | make target |
 | --- | --- | --- | --- |
-| Bins against `numpy.fft` of the derotated, windowed symbol, every size, order 0 to 4, full, sparse, tone and low-level records | at least 70 dB SQNR | worst record 88.1 dB | `make test` (`top/test_bins`) |
-| Latency, three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels, with an overdriving and a credit-withholding channel | 4,490 cycles (2T + 5 us) | 3,542 cycles | `make test` (`top/test_latency`) |
-| Latency, 13 channels at 7.68 Msps with 3 at 122.88 Msps | 4,490 cycles | 3,446 cycles | `make test` (`top/test_latency`) |
-| Latency, 16 aligned 2,048-point channels at 30.72 Msps | 72,022 cycles | 14,434 cycles | `make test` (`top/test_latency`) |
-| Latency of a conforming 256-point channel while every other channel acquires, one overdrives and one withholds credits | 4,490 cycles | 3,542 cycles | `make test` (`top/test_acquisition`) |
+| Bins against `numpy.fft` of the derotated, windowed symbol, every size, order 0 to 4, full, sparse-pilot, tone and low-level records | at least 70 dB SQNR for symbols whose power is spread over the symbol, and in every record an RMS error per bin of at most 128 x 2^e + 2 sqrt(N) x 2^-s | worst record 88.1 dB | `make test` (`top/test_bins`) |
+| Latency, three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels, with an overdriving and a credit-withholding channel | 4,506 cycles (2P + 5 us) | 3,542 cycles | `make test` (`top/test_latency`) |
+| Latency, 13 channels at 7.68 Msps with 3 at 122.88 Msps | 4,506 cycles | 3,446 cycles | `make test` (`top/test_latency`) |
+| Latency, 16 aligned 2,048-point channels at 30.72 Msps | 72,090 cycles (2P + 5 us, prefix 128) | 14,434 cycles | `make test` (`top/test_latency`) |
+| Latency of a conforming 256-point channel while every other channel acquires, one overdrives and one withholds credits | 4,506 cycles | 3,542 cycles | `make test` (`top/test_acquisition`) |
 | Latency of a conforming 256-point channel with early start marks, beside an overdriving, a withholding and a stalled channel | 4,506 cycles | 3,305 cycles | `make test` (`top/test_fairness`) |
 | FFT utilization while any job is ready, random sizes | at least 95 % | 97.8 % at full load, 99.8 % from a backlog | `make test` (`top/test_utilization`) |
 | Hanning SNIR below rectangular at zero offset, 13 dB per carrier | 1.76 dB +- 0.2 dB | 1.767 dB | `make test` (`top/test_window_loss`) |
