@@ -46,6 +46,8 @@ module mcf_scheduler_checker #(
     // Internal state
     input logic                                       commit_record,
     input logic [                                3:0] commit_channel,
+    input logic                                       commit_analysis,
+    input logic [                                1:0] commit_buffer,
     input logic [                               12:0] reorder_free,
     input logic [                               10:0] commit_half,
     input logic [     NUM_CHANNELS+NUM_RETENTION-1:0] leaf_valid,
@@ -361,8 +363,14 @@ module mcf_scheduler_checker #(
   end
 
   for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_wait
+    // The count restarts when the candidate's job starts. Its next record or pass can take
+    // its place in that cycle with the earliest deadline still, and waits from there.
+    wire started = candidate < NUM_CHANNELS ?
+        commit_record && int'(commit_channel) == candidate :
+        commit_analysis && int'(commit_buffer) == candidate - NUM_CHANNELS;
+
     always_ff @(posedge clk) begin
-      if (!rst_n || !earliest[candidate]) begin
+      if (!rst_n || !earliest[candidate] || started) begin
         wait_count[candidate] <= '0;
       end else begin
         wait_count[candidate] <= wait_count[candidate] + 1'b1;
@@ -607,6 +615,8 @@ bind mcf_scheduler mcf_scheduler_checker #(
     .credit_overflow_valid(credit_overflow_valid),
     .commit_record        (commit_record),
     .commit_channel       (commit_channel),
+    .commit_analysis      (commit_analysis),
+    .commit_buffer        (winner_buffer),
     .reorder_free         (reorder_free_reg),
     .commit_half          (commit_half),
     .leaf_valid           (leaf_valid_reg),
