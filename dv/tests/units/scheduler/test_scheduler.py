@@ -145,6 +145,67 @@ async def test_lookahead(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
+async def test_wait_per_record(dut):
+    """Two 256-point records of one channel with the earliest deadlines, the first posted just
+    after a 2,048-point job started. Each waits for one job, and the bound holds for each."""
+    harness = Harness(dut)
+    await harness.start()
+    waiting, later, latest, blocker = 0, 1, 2, 3
+    for channel, count in ((waiting, 2), (later, 2), (latest, 1), (blocker, 2)):
+        await harness.load_credit(channel, count)
+    await harness.cycles(5)
+
+    async def commit_of(channel, after):
+        for _ in range(3000):
+            mine = [cycle for cycle, committed in harness.commits
+                    if committed == channel and cycle > after]
+            if mine:
+                return mine[0]
+            await RisingEdge(dut.clk)
+        raise AssertionError(f"no record of channel {channel} started after cycle {after}")
+
+    # Commit of the record behind a 2,048-point job, counted from that job's commit
+    posted = harness.cycle
+    await harness.post(blocker, harness.now() + 100, size=3)
+    blocker_commit = await commit_of(blocker, posted)
+    await harness.post_at(blocker_commit + 2, later, harness.now() + 3000)
+    spacing = await commit_of(later, blocker_commit) - blocker_commit
+    await harness.wait_jobs(2)
+    await harness.cycles(300)
+    dut._log.info("next record starts %d cycles after a 2,048-point job from idle", spacing)
+
+    # The second record arrives in the cycle the first starts, which keeps the channel's head
+    # valid without the queue's refill gap, as when a symbol completes one period later
+    count = len(harness.jobs)
+    posted = harness.cycle
+    now = harness.now()
+    await harness.post(blocker, now + 100, size=3)
+    await harness.post(later, now + 8000, size=1)
+    await harness.post(latest, now + 9000, size=2)
+    blocker_commit = await commit_of(blocker, posted)
+    first_label = blocker_commit + 2
+    deadline = harness.now() + 4000
+    await harness.post_at(first_label, waiting, deadline)
+    second_label = blocker_commit + spacing
+    await harness.post_at(second_label, waiting, deadline + 1026)
+    await harness.wait_jobs(count + 5)
+    await harness.cycles(20)
+
+    fed = harness.jobs[count:]
+    assert record_order(fed) == [(blocker, 1), (waiting, 0), (waiting, 1), (later, 1),
+                                 (latest, 0)]
+    first_commit = await commit_of(waiting, posted)
+    assert first_commit == second_label, (
+        f"first record started in cycle {first_commit}, the second was posted in "
+        f"{second_label}")
+    assert first_commit - first_label >= 1000, (
+        f"first record waited only {first_commit - first_label} cycles")
+    second_commit = await commit_of(waiting, first_commit)
+    assert second_commit - first_commit == 128
+    assert_back_to_back(fed)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")  # cycle watchdog
 async def test_feeder_granules(dut):
     """The feeder follows the granule chain for both halves and releases the ring."""
     harness = Harness(dut)
