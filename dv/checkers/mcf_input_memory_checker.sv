@@ -3,7 +3,11 @@
 
 module mcf_input_memory_checker #(
     parameter INPUT_WORDS = 40960,
-    parameter ADDRESS_W   = 16
+    parameter ADDRESS_W   = 16,
+
+    // Cleared only by the scheduler's unit testbench, whose feeder follows unwritten
+    // granule chain entries and can read past the memory
+    parameter CHECK_READ_RANGE = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +60,12 @@ module mcf_input_memory_checker #(
   assert property (@(posedge clk) disable iff (off)
       line_valid[LATENCY] && line_known[LATENCY] |-> read_data == line_expected[LATENCY])
   else $error("input memory read returned %h, expected %h", read_data, line_expected[LATENCY]);
+
+  if (CHECK_READ_RANGE) begin : g_read_range
+    read_address_in_range :
+    assert property (@(posedge clk) disable iff (off) read_enable |-> read_address < INPUT_WORDS)
+    else $error("input memory read beyond its words");
+  end
 
   write_address_in_range :
   assert property (@(posedge clk) disable iff (off) write_enable |-> write_address < INPUT_WORDS)
