@@ -198,7 +198,11 @@ Against a copy of the memory with the write path one stage deeper,
 ``read_after_write`` fails, and with it one stage shallower,
 ``write_after_read`` fails. ``mcf_input_memory_checker`` makes the same
 check in every simulation that holds the memory. It keeps a reference copy
-written at the port and compares each read with it six cycles later.
+written at the port and compares each read with it six cycles later. It
+also asserts that no read leaves the memory (``read_address_in_range``).
+The scheduler's unit testbench turns that one assertion off through the
+checker's ``CHECK_READ_RANGE`` parameter, because its feeder follows granule
+chain entries that the testbench never writes.
 
 Scheduler
 ---------

@@ -204,10 +204,15 @@ Weaknesses found by review, probes or reasoning
        stage 9, whose held difference can stay, known, on an invalid word.
        That the zeroing leaves valid words bit-exact was reasoned and
        checked by identical logs of one FFT unit seed, not word by word.
-   * - Input memory reads past the memory
-     - The scheduler's unit testbench follows unwritten granule chain
-       entries, so its feeder can read beyond the memory. The input memory
-       checker has no read range assertion for that reason.
+   * - Read range at the reduced size
+     - At 8,192 words the top passes the memory only the low 13 bits of the
+       feeder's read address, so ``read_address_in_range`` cannot fail in
+       the reduced build, and a read past the memory would wrap to a low
+       word unflagged. Only the full-size build checks it.
+   * - Restart of a buffer's wait count
+     - The scheduler checker restarts a candidate's wait when its job
+       starts. For a buffer the count is cleared one cycle later anyway,
+       when its pending flag drops, so no test tells the two apart.
    * - Hand-kept test order
      - ``dv/tests/conftest.py`` starts the slowest tests first from a list
        kept by hand, which must follow the durations that each run prints.
