@@ -153,6 +153,17 @@ Weaknesses found by review, probes or reasoning
    * - Timing is known before placement only for most units
      - ``make synth`` times the netlists without wires, and only the units of
        the layout runs have been timed after placement.
+   * - Every-record bound on the bin error
+     - No test of the suite checks the specification's RMS error bound per
+       bin, only the 70 dB of spread symbols. The bound was derived from the
+       datapath and compared once with adversarial records (single and few
+       full-scale samples, at NCO 0 and at other words) of every size and
+       order in a top-level run outside the suite, where it held.
+   * - Host and hardware NCO writes in one cycle
+     - A host NCO_FREQUENCY write reaches the NCO's pending word at the end
+       of its BVALID cycle, one cycle after the register itself, and a
+       write-back at B + 1. The Concurrent access row for the two in the
+       same cycle does not name these cycles.
    * - Port windows of the estimate order
      - The specification's windows assume the loop is idle when an estimate
        arrives. At the top level estimates arrive at least about 60 cycles
