@@ -4,10 +4,10 @@
 A mutant is killed when its test fails. A build error or a wall-clock
 time-out is reported as such and never counts as a kill. Lines are compared
 with runs of spaces and tabs collapsed, so a reformat keeps every row. A row
-whose old text is not found in its file is an error and fails the run until
-the row is taken out of the table by hand, with the reason in the commit
-message. Rows without a test have not joined the run yet and are listed as
-waiting.
+whose old text is neither at its line nor exactly once elsewhere in its file
+is an error and fails the run until the row is brought up to date, or taken
+out of the table by hand with the reason in the commit message. Rows
+without a test have not joined the run yet and are listed as waiting.
 """
 import argparse
 import csv
@@ -27,19 +27,20 @@ def collapse(text):
 
 
 def find_line(lines, row):
-    """Index of the row's old text in lines, or None if it is not there.
+    """Index of the row's old text in lines, or None if it can't be placed.
 
-    The line may have moved with edits above it, so the nearest line with the old
-    text is taken when the row's own line number no longer holds it.
+    The row's own line is taken when it holds the old text. If edits above it moved
+    the statement, the text is taken elsewhere only where it occurs exactly once,
+    because the nearest of several equal lines (a reset branch, say) need not be the
+    statement that was drawn. Otherwise the row's line number must be brought up to
+    date by hand.
     """
     old = collapse(row["old"])
     index = int(row["line"]) - 1
     if index < len(lines) and collapse(lines[index]) == old:
         return index
     matches = [number for number, text in enumerate(lines) if collapse(text) == old]
-    if not matches:
-        return None
-    return min(matches, key=lambda number: abs(number - index))
+    return matches[0] if len(matches) == 1 else None
 
 
 def line_found(row):
@@ -227,8 +228,9 @@ def main():
     for row in rows:
         if row["id"] in missing:
             counts["error"] += 1
-            print(f"{row['id']}: error, old text not found in {row['file']}, "
-                  "the row must be taken out of the table by hand")
+            print(f"{row['id']}: error, old text not at line {row['line']} of {row['file']} "
+                  "and not once elsewhere in it: bring the line number up to date, or take "
+                  "the row out of the table by hand if the statement is gone")
             continue
         if not row["test"]:
             counts["waiting"] += 1
