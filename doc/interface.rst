@@ -1177,6 +1177,15 @@ start in the same cycle. For example, a CREDIT load of 100 with a transfer
 of 5 in its BVALID cycle leaves 105, and with the transfer one cycle earlier
 it leaves 100.
 
+An NCO_FREQUENCY write reads back from its BVALID cycle like any other
+register, but its word becomes pending in the NCO only at the end of that
+cycle. A record job that takes the channel's frequency in the BVALID cycle
+still takes the earlier word, and the new one stays pending for the next
+job. An acquisition write-back becomes pending at the end of cycle B + 1 and
+a loop update at the end of D + 1. These are the cycles that
+`Concurrent access`_ means when a host and a hardware NCO write of one
+channel meet in the same cycle.
+
 A read returns the registers as they stood two cycles before
 ``s_axil_rvalid`` rises for it, which we call its sample cycle. A value that
 is "set in cycle t" is seen by every read whose sample cycle is t or later.

@@ -159,11 +159,6 @@ Weaknesses found by review, probes or reasoning
        datapath and compared once with adversarial records (single and few
        full-scale samples, at NCO 0 and at other words) of every size and
        order in a top-level run outside the suite, where it held.
-   * - Host and hardware NCO writes in one cycle
-     - A host NCO_FREQUENCY write reaches the NCO's pending word at the end
-       of its BVALID cycle, one cycle after the register itself, and a
-       write-back at B + 1. The Concurrent access row for the two in the
-       same cycle does not name these cycles.
    * - Port windows of the estimate order
      - The specification's windows assume the loop is idle when an estimate
        arrives. At the top level estimates arrive at least about 60 cycles
@@ -222,8 +217,9 @@ Weaknesses found by review, probes or reasoning
        word unflagged. Only the full-size build checks it.
    * - Restart of a buffer's wait count
      - The scheduler checker restarts a candidate's wait when its job
-       starts. For a buffer the count is cleared one cycle later anyway,
-       when its pending flag drops, so no test tells the two apart.
+       starts. For a buffer the count is cleared two cycles later anyway,
+       when its pending flag has dropped and its leaf with it, so no test
+       tells the two apart.
    * - Hand-kept test order
      - ``dv/tests/conftest.py`` starts the slowest tests first from a list
        kept by hand, which must follow the durations that each run prints.
