@@ -153,6 +153,15 @@ Weaknesses found by review, probes or reasoning
    * - Timing is known before placement only for most units
      - ``make synth`` times the netlists without wires, and only the units of
        the layout runs have been timed after placement.
+   * - Reset distribution of the full block is not timed
+     - ``make synth`` times the paths from ``rst_n`` with the reset net as an
+       ideal wire, +615.2 ps of setup slack over 28,311 endpoints. The buffer
+       tree that the layout flow builds for that net is in no timing run,
+       because no layout run holds mcf_top, and each layout run times only
+       its own part. That a tree for 28,311 loads fits in 615 ps (five
+       levels at a fanout of eight) is reasoned, not timed. If the release
+       reached some flops a cycle late, a port could accept a transfer while
+       logic behind it is still in reset.
    * - Every-record bound on the bin error
      - No test of the suite checks the specification's RMS error bound per
        bin, only the 70 dB of spread symbols. The bound was derived from the

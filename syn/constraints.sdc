@@ -8,6 +8,6 @@ set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set_input_delay $io_delay -clock clk $data_inputs
 set_output_delay $io_delay -clock clk [all_outputs]
 
-# The reset net is unbuffered until placement, so its timing is left to the
-# layout flow, and only data pins are checked here.
-set_false_path -from [get_ports rst_n]
+# rst_n is timed like the other inputs. Its port has no driving cell, so the
+# reset net arrives at all of its loads at once: the reset logic behind it is
+# timed, the buffer tree that the layout flow builds for it is not.

@@ -25,6 +25,10 @@ lines.append(f"ram macros {sum(line.startswith('macro') for line in macros)}, "
              f"ram arrays in flops {sum(line.startswith('flops') for line in macros)}")
 for match in re.finditer(r"^unit (\S+)\s+slack\s+(\S+)(.*)$", timing, re.M):
     lines.append(f"slack {match.group(1):18s} {match.group(2):>8s} {match.group(3).strip()}")
+reset = re.search(r"^reset setup .*$", timing, re.M)
+if reset is None:
+    sys.exit("summarize: timing.log has no reset path line")
+lines.append(reset.group(0))
 worst = re.search(r"^wns.*$", timing, re.M)
 if worst is None:
     sys.exit("summarize: timing.log has no worst negative slack")

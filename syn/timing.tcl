@@ -55,6 +55,22 @@ foreach pin [get_pins -quiet -filter "direction == input" */*] {
 }
 print_worst top [worst_path top [concat $glue_pins [all_outputs]]]
 
+# Setup of the reset paths, with the reset net as an ideal wire (see
+# constraints.sdc). Hold is left out here, because every input, rst_n
+# included, has one delay for both checks.
+set reset_port [get_ports rst_n]
+set reset_path [lindex [find_timing_paths -from $reset_port -path_delay max] 0]
+set reset_slack [get_property $reset_path slack]
+set reset_end [get_full_name [get_property $reset_path endpoint]]
+
+# One path per endpoint, with a limit doubled until it is not reached
+set limit 65536
+while {[set reset_endpoints [llength [find_timing_paths -from $reset_port -path_delay max \
+    -group_path_count $limit -endpoint_path_count 1]]] == $limit} {
+  set limit [expr {2 * $limit}]
+}
+puts [format "reset setup %8.1f endpoints %d worst %s" $reset_slack $reset_endpoints $reset_end]
+
 # Ten worst endpoints, then the worst path in full
 puts "worst paths"
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end

@@ -151,7 +151,7 @@ The same tests check every figure against its target on every run.
 | Layout of the derotator's sample rotator (a block of the derotator run), ASAP7, 491.52 MHz | as above | 11,184 cells, WC setup +272.6 ps and hold +64.8 ps, BC setup +996.7 ps and hold +30.4 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=rotator` |
 | Layout of the tracking loop at 4 channels, ASAP7, 491.52 MHz | as above | 14,385 cells, WC setup +451.4 ps and hold +65.9 ps, BC setup +1,126.4 ps and hold +31.3 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_loop` |
 | Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
-| Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), no path left out; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
+| Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), and +615.2 ps on the paths from `rst_n` to its 28,311 endpoints with the reset net as an ideal wire, whose buffer tree is not timed; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
 
 `make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed in 77.3 minutes
