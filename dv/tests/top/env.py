@@ -38,6 +38,9 @@ warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext
 PERIOD_PS = 2034
 SQNR_LIMIT_DB = 70.0
 
+# Check modes whose records the model predicts one for one
+PREDICTED_MODES = ("exact", "auto", "bound")
+
 # Global registers
 REG_ID = 0x0000
 REG_PARAMS = 0x0004
@@ -112,6 +115,12 @@ def cycle_now():
 
 def signed(value, width):
     return value - ((value >> (width - 1)) & 1) * (1 << width)
+
+
+def error_bound(points, exponent, shift):
+    """Largest RMS error per bin, in input LSBs, that the specification allows a record of N
+    points with block exponent e from a symbol with normalization shift s."""
+    return 128 * 2.0**exponent + 2 * np.sqrt(points) * 2.0**-shift
 
 
 def decode_beats(words):
@@ -608,9 +617,12 @@ class Scoreboard:
     Channel check modes: "exact" (records are the model's accepted symbols, one for one, in
     order, bins within SQNR_LIMIT_DB), "subsequence" (records match an in-order subsequence of
     the framed symbols, for channels whose acceptance depends on policing or overrun timing; the
-    frequency must stay 0 there), "order" (symbol numbers and count only), and "auto" (exact,
+    frequency must stay 0 there), "order" (symbol numbers and count only), "auto" (exact,
     except that the frequency of each record is found among the words that the test noted as
-    pending, see AutoChannel). latency_channels get the 2T + 5 us check.
+    pending, see AutoChannel), and "bound" (exact, and every record is also held to the
+    specification's RMS error bound per bin, while a record whose symbol the test marked as
+    sparse is held to that bound alone instead of SQNR_LIMIT_DB). latency_channels get the
+    2T + 5 us check.
     """
 
     def __init__(self, model, log):
@@ -626,12 +638,20 @@ class Scoreboard:
         self.latency = []
         self.worst_margin = None
         self.auto = {}
+        self.sparse = {}
+        self.bounds = []
 
     def set_mode(self, channel, mode, latency=False):
+        """Check mode of a channel. Setting "bound" also forgets its sparse marks, so set it
+        again whenever the channel's symbol numbers restart."""
         self.mode[channel] = mode
         self.model.channels[channel].police = mode != "subsequence"
-        if mode not in ("exact", "auto"):
+        if mode not in PREDICTED_MODES:
             self.model.channels[channel].expected.clear()
+        if mode == "bound":
+            self.sparse[channel] = set()
+        else:
+            self.sparse.pop(channel, None)
         if mode == "auto":
             channel_model = self.model.channels[channel]
             state = AutoChannel(channel_model.frequency, channel_model.frequency_pending)
@@ -650,6 +670,7 @@ class Scoreboard:
     def reset(self):
         self.mode = {}
         self.auto = {}
+        self.sparse = {}
         self.latency_channels = set()
         self.records = [[] for _ in range(self.model.num_channels)]
         self.next_symbol = [0] * self.model.num_channels
@@ -685,6 +706,11 @@ class Scoreboard:
             self.resolve(c)
             return
         self.check(record, expected, tag)
+
+    def mark_sparse(self, channel, symbol):
+        """The record with this symbol number of a "bound" channel comes from a symbol whose
+        power sits in a few samples, so it is held to the error bound alone."""
+        self.sparse[channel].add(symbol & 0xFFFF)
 
     def note_frequency(self, channel, value):
         """A word became pending in the channel's NCO (host write or acquisition write-back)."""
@@ -772,10 +798,13 @@ class Scoreboard:
                 self._error(f"{tag}: exponent {record.exponent}, expected {expected.exponent}")
                 ok = False
             sqnr = mm.sqnr_db(expected.bins, record.value)
-            self.sqnr.append((record.channel, record.points, expected.order, sqnr))
-            if sqnr < SQNR_LIMIT_DB:
-                self._error(f"{tag}: SQNR {sqnr:.1f} dB (N {record.points}, order {expected.order})")
-                ok = False
+            if record.symbol not in self.sparse.get(record.channel, ()):
+                self.sqnr.append((record.channel, record.points, expected.order, sqnr))
+                if sqnr < SQNR_LIMIT_DB:
+                    self._error(f"{tag}: SQNR {sqnr:.1f} dB (N {record.points}, order {expected.order})")
+                    ok = False
+        if self.mode.get(record.channel) == "bound":
+            ok = self.check_bound(record, expected, tag) and ok
         if record.channel in self.latency_channels:
             latency = record.last_cycle - expected.last_cycle
             bound = mm.latency_bound(expected.period)
@@ -788,14 +817,47 @@ class Scoreboard:
                 ok = False
         return ok
 
+    def check_bound(self, record, expected, tag):
+        error = float(np.sqrt(np.mean(np.abs(record.value - expected.bins) ** 2)))
+        bound = error_bound(record.points, record.exponent, expected.shift)
+        sqnr = None if expected.exponent is None else mm.sqnr_db(expected.bins, record.value)
+        self.bounds.append(BoundCheck(record.channel, record.symbol, record.points, expected.order, record.exponent,
+                                      expected.shift, error, bound, sqnr,
+                                      record.symbol in self.sparse.get(record.channel, ())))
+        if error > bound:
+            self._error(f"{tag}: RMS bin error {error:.4g} LSB, bound {bound:.4g} (N {record.points}, order "
+                        f"{expected.order}, e {record.exponent}, s {expected.shift})")
+            return False
+        return True
+
     def missing(self, channel):
-        if self.mode.get(channel, "exact") not in ("exact", "auto"):
+        if self.mode.get(channel, "exact") not in PREDICTED_MODES:
             return 0
         return len(self.model.channels[channel].expected)
 
     def unresolved(self, channel):
         state = self.auto.get(channel)
         return len(state.waiting) if state else 0
+
+
+@dataclass
+class BoundCheck:
+    """One record of a "bound" channel: RMS error per bin and its bound in input LSBs."""
+
+    channel: int
+    symbol: int
+    points: int
+    order: int
+    exponent: int
+    shift: int
+    error: float
+    bound: float
+    sqnr: float
+    sparse: bool
+
+    @property
+    def ratio(self):
+        return self.error / self.bound
 
 
 @dataclass
@@ -889,7 +951,7 @@ class TopEnv:
         self.equalizer = Equalizer(self.credits, seed + 2000)
         self.scoreboard = Scoreboard(self.model, self.log)
         self.source.listeners.append(self._model_beat)
-        self.model.accept_hook = lambda sent: self.scoreboard.mode.get(sent.channel, "exact") in ("exact", "auto")
+        self.model.accept_hook = lambda sent: self.scoreboard.mode.get(sent.channel, "exact") in PREDICTED_MODES
         self.credits.listeners.append(lambda cycle, channel, count: self.model.credit_transfer(channel, count))
         self.monitor.listeners.append(self._on_record)
         self.setups = {}
@@ -1205,7 +1267,7 @@ class TopEnv:
                 mode = self.scoreboard.mode.get(c, "exact")
                 expected = self.model.channels[c].counters
                 records = len(self.scoreboard.records[c])
-                if mode in ("exact", "auto"):
+                if mode in PREDICTED_MODES:
                     for k in range(mm.DISCARD_OVERRUN + 2):
                         if seen[k] != expected[k]:
                             faults.append(f"channel {c}: counter {k} is {seen[k]}, model {expected[k]}")

@@ -4,7 +4,7 @@ import numpy as np
 
 import cocotb
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
-from env import ChannelSetup, TopEnv, data_symbol, pilot_symbol, tone, to_samples
+from env import SQNR_LIMIT_DB, ChannelSetup, TopEnv, data_symbol, pilot_symbol, tone, to_samples
 from model import mcf_model as mm
 
 GROUP_RATE = 13104
@@ -143,3 +143,154 @@ async def zero_and_full_scale(dut):
     env.source.send_symbol(0, to_samples(rng.standard_normal(256) + 1j * rng.standard_normal(256), 32767))
     assert await env.wait_records(0, 3, 30000)
     await env.finish()
+
+
+def lone(points, position, value):
+    samples = np.zeros(points, dtype=complex)
+    samples[position] = value
+    return samples
+
+
+def full_scale(rng):
+    """A sample with max(|I|, |Q|) at full scale, at a random angle or on a corner."""
+    if rng.random() < 0.2:
+        return complex(rng.choice([-32768, 32767]), rng.choice([-32768, 32767]))
+    angle = rng.uniform(0, 2 * np.pi)
+    top = max(abs(np.cos(angle)), abs(np.sin(angle)))
+    return complex(np.round(32767 * np.cos(angle) / top), np.round(32767 * np.sin(angle) / top))
+
+
+def scattered(rng, points, positions=None):
+    """Two to six full-scale samples, anywhere or among the given positions."""
+    count = int(rng.integers(2, 7))
+    samples = np.zeros(points, dtype=complex)
+    for position in rng.choice(points if positions is None else positions, count, replace=False):
+        samples[position] = full_scale(rng)
+    return samples
+
+
+def symbol_shift(samples):
+    """Normalization shift s of a symbol: 15 - msb of its largest |I| or |Q|, within 0..15."""
+    peak = int(max(np.max(np.abs(samples.real)), np.max(np.abs(samples.imag))))
+    return 15 if peak == 0 else min(15, max(0, 15 - (peak.bit_length() - 1)))
+
+
+# Lone sample values
+PEAK = 30000 - 20000j
+CORNER = -32768 - 32768j
+WORST = 16384 + 0j
+
+
+def bound_plan(rng, size):
+    """Phases of (NCO word, symbols), each symbol as (spread, samples). A lone 16384 at n = 128
+    of 256 points at word 0x2F3A9B17 gives the largest error in units of 2^e that we know of."""
+    points = mm.size_points(size)
+    half = points // 2
+    ends = np.r_[0:8, points - 8:points]
+
+    def qpsk_symbols(*peaks):
+        return [(True, data_symbol(rng, points, peak=peak)) for peak in peaks]
+
+    def lones(*places):
+        return [(False, lone(points, position, value)) for position, value in places]
+
+    def scatters(count, positions=None):
+        return [(False, scattered(rng, points, positions)) for _ in range(count)]
+
+    word = int(rng.integers(1, 2**32))
+    if size == 0:
+        return [
+            (0, lones((0, PEAK), (1, PEAK), (4, PEAK), (points // 4 + 3, PEAK), (half, PEAK), (points - 1, PEAK),
+                      (2, CORNER), (half, CORNER), (half, WORST))
+             + scatters(4) + scatters(2, ends) + qpsk_symbols(32767, 32767, 8000, 4)),
+            (0x2F3A9B17, lones((half, WORST), (half, WORST), (half, WORST), (half, WORST), (0, CORNER),
+                               (half, CORNER), (4, PEAK), (points - 2, PEAK))
+             + scatters(2) + scatters(1, ends) + qpsk_symbols(32767, 32767)),
+            (word, lones((1, PEAK), (half, PEAK), (half, WORST)) + scatters(2) + qpsk_symbols(32767)),
+        ]
+    if size == 1:
+        return [
+            (0, lones((0, PEAK), (1, PEAK), (half, PEAK), (points - 1, PEAK), (half, CORNER))
+             + scatters(3) + scatters(1, ends) + qpsk_symbols(32767, 4)),
+            (word, lones((half, WORST), (half, WORST), (0, CORNER)) + scatters(2) + qpsk_symbols(32767)),
+        ]
+    if size == 2:
+        return [
+            (0, lones((half, PEAK), (4, CORNER)) + scatters(1) + qpsk_symbols(32767)),
+            (0x0C4D2E59, lones((half, WORST)) + scatters(1) + qpsk_symbols(32767)),
+        ]
+    return [
+        (0, lones((half, CORNER)) + scatters(1) + qpsk_symbols(32767)),
+        (0x9E3779B9, lones((half, WORST)) + qpsk_symbols(32767)),
+    ]
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")  # cycle watchdog
+async def error_bound_every_record(dut):
+    """Lone and scattered full-scale samples, some where the window is small or at the symbol's
+    ends, and spread QPSK symbols, at NCO 0 and nonzero words, every order. Every record must
+    meet the RMS error bound per bin, and every spread one 70 dB as well."""
+    env = TopEnv(dut, seed=14)
+    rng = np.random.default_rng(14)
+    await env.start()
+    scoreboard = env.scoreboard
+    groups = [list(range(0, 5)), list(range(5, 10))]
+    shifts = {}
+    spread_count = 0
+    for step, size in enumerate(range(4)):
+        channels = groups[step % 2]
+        points = mm.size_points(size)
+        for order, channel in enumerate(channels):
+            await env.configure(channel, ChannelSetup(size=size, order=order, prefix=0, rate=GROUP_RATE, depth=128))
+            scoreboard.set_mode(channel, "bound")
+            await env.load_credit(channel, 8)
+
+        # Every channel sends the same symbols, so each one is seen at every order
+        sent = {channel: 0 for channel in channels}
+        base = {channel: len(scoreboard.records[channel]) for channel in channels}
+        for frequency, symbols in bound_plan(rng, size):
+            for channel in channels:
+                await env.set_frequency(channel, frequency)
+                for spread, samples in symbols:
+                    symbol = sent[channel]
+                    if spread:
+                        spread_count += 1
+                    else:
+                        scoreboard.mark_sparse(channel, symbol)
+                    shifts[(points, channel, symbol)] = symbol_shift(samples)
+                    env.source.send_symbol(channel, samples, mm.TYPE_DATA, 0)
+                    sent[channel] += 1
+            for channel in channels:
+                done = await env.wait_records(channel, base[channel] + sent[channel],
+                                              timeout_cycles=6 * len(symbols) * points + 40000)
+                arrived = len(scoreboard.records[channel]) - base[channel]
+                assert done, f"channel {channel}: {arrived} of {sent[channel]} records"
+        for channel in channels:
+            await env.disable(channel)
+    await env.finish()
+
+    checks = scoreboard.bounds
+    assert len(checks) == len(shifts), f"{len(checks)} records held to the bound, {len(shifts)} symbols sent"
+    for check in checks:
+        own = shifts[(check.points, check.channel, check.symbol)]
+        assert check.shift == own, (f"channel {check.channel} symbol {check.symbol}: model shift {check.shift}, "
+                                    f"{own} from the samples")
+    spread = [check for check in checks if not check.sparse]
+    assert len(spread) == spread_count, f"{len(spread)} spread records checked, {spread_count} sent"
+
+    worst = max(checks, key=lambda check: check.ratio)
+    worst_sparse = max((check for check in checks if check.sparse), key=lambda check: check.ratio)
+    largest = max(checks, key=lambda check: check.error / 2.0**check.exponent)
+    lowest = min(spread, key=lambda check: check.sqnr)
+    below = sum(1 for check in checks if check.sparse and check.sqnr is not None and check.sqnr < SQNR_LIMIT_DB)
+    env.log.info(f"{len(checks)} records held to the error bound, {len(spread)} of them spread, "
+                 f"{below} sparse ones under {SQNR_LIMIT_DB:.0f} dB")
+    env.log.info(f"worst error to bound {worst.ratio:.3f}: N {worst.points} order {worst.order} channel "
+                 f"{worst.channel} symbol {worst.symbol}, e {worst.exponent} s {worst.shift}, "
+                 f"{worst.error:.4g} of {worst.bound:.4g} LSB")
+    env.log.info(f"worst sparse record {worst_sparse.ratio:.3f} of the bound: N {worst_sparse.points} order "
+                 f"{worst_sparse.order} channel {worst_sparse.channel} symbol {worst_sparse.symbol}")
+    env.log.info(f"largest RMS error {largest.error / 2.0**largest.exponent:.1f} x 2^e: N {largest.points} order "
+                 f"{largest.order} channel {largest.channel} symbol {largest.symbol}")
+    env.log.info(f"lowest spread SQNR {lowest.sqnr:.1f} dB: N {lowest.points} order {lowest.order} "
+                 f"channel {lowest.channel} symbol {lowest.symbol}")
