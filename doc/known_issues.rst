@@ -162,12 +162,18 @@ Weaknesses found by review, probes or reasoning
        levels at a fanout of eight) is reasoned, not timed. If the release
        reached some flops a cycle late, a port could accept a transfer while
        logic behind it is still in reset.
-   * - Every-record bound on the bin error
-     - No test of the suite checks the specification's RMS error bound per
-       bin, only the 70 dB of spread symbols. The bound was derived from the
-       datapath and compared once with adversarial records (single and few
-       full-scale samples, at NCO 0 and at other words) of every size and
-       order in a top-level run outside the suite, where it held.
+   * - Counter delays checked for five counters
+     - ``top/test_control_counters`` checks the cycle of the count of
+       DROP_DISABLED, DROP_IDLE, DROP_POLICED, CREDIT_OVERFLOW and
+       RECORD_SENT. The cycles that the Counters table gives for the other
+       counters were traced in the RTL and are checked by no test.
+   * - The waiting-pair latency test places its rounds from budget figures
+     - ``small_pair_behind_large_job`` sweeps the second record's readiness
+       over the first job's start using the specification's 10-cycle and
+       6-cycle budget terms. If the pipeline moved by more than about six
+       cycles, no round would meet the exact cycle that once made the
+       checker add two waits, and the test would still pass. The scheduler
+       unit test ``test_wait_per_record`` asserts that alignment exactly.
    * - Port windows of the estimate order
      - The specification's windows assume the loop is idle when an estimate
        arrives. At the top level estimates arrive at least about 60 cycles

@@ -119,13 +119,14 @@ its netlists in Icarus from X (`syn/README.rst`, Gate-level simulation), and
 ## Measured results
 
 Every figure below names the target that measured it. The latency, utilization,
-acquisition, tracking and fairness figures come from runs of the current design. The
-bins and windowing figures were measured before acquisition and tracking were added.
+acquisition, tracking and fairness figures and the error bound of the bins come from runs
+of the current design. The worst SQNR of `bins_every_size_and_order` and the windowing
+figure were measured before acquisition and tracking were added.
 The same tests check every figure against its target on every run.
 
 | result | target | measured | make target |
 | --- | --- | --- | --- |
-| Bins against `numpy.fft` of the derotated, windowed symbol, every size, order 0 to 4, full, sparse-pilot, tone and low-level records | at least 70 dB SQNR for symbols whose power is spread over the symbol, and in every record an RMS error per bin of at most 128 x 2^e + 2 sqrt(N) x 2^-s | worst record 88.1 dB | `make test` (`top/test_bins`) |
+| Bins against `numpy.fft` of the derotated, windowed symbol, every size, order 0 to 4, full, sparse-pilot, tone and low-level records | at least 70 dB SQNR for symbols whose power is spread over the symbol, and in every record an RMS error per bin of at most 128 x 2^e + 2 sqrt(N) x 2^-s | worst record 88.1 dB in `bins_every_size_and_order`; in `error_bound_every_record` (335 records, lone and few full-scale samples and QPSK, every size and order) at most 0.215 of the bound, spread records 91.9 dB or more | `make test` (`top/test_bins`) |
 | Latency, three 256-point channels at 122.88 Msps without prefix beside 2,048-point channels, with an overdriving and a credit-withholding channel | 4,506 cycles (2P + 5 us) | 3,542 cycles | `make test` (`top/test_latency`) |
 | Latency, 13 channels at 7.68 Msps with 3 at 122.88 Msps | 4,506 cycles | 3,446 cycles | `make test` (`top/test_latency`) |
 | Latency, 16 aligned 2,048-point channels at 30.72 Msps | 72,090 cycles (2P + 5 us, prefix 128) | 14,434 cycles | `make test` (`top/test_latency`) |
