@@ -39,7 +39,7 @@ SYNTH_JOBS ?= 4
 SYNTH_ENV = FLOW_HOME=$(FLOW_HOME) SYNTH_DIR=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)"
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-top coverage \
-	coverage-report mutants formal synth gatesim pnr clean
+	coverage-report mutants formal synth gatesim pnr pnr-reset clean
 
 all: ci
 
@@ -122,6 +122,10 @@ PNR_BLOCK_RUNS := $(shell sed -n 's/^PNR_BLOCK_RUNS *= *//p' syn/pnr/config.mk)
 PNR_CORES ?= $(shell nproc)
 PNR_DIR   := $(BUILD)/pnr
 PNR_RUNS   = $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT))
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	PNR_REPO=$(CURDIR) NUM_CORES=$(PNR_CORES)
+# Reset paths of the routed run, with the buffer tree that the flow built for rst_n
+PNR_RESET  = run RUN_SCRIPT=$(CURDIR)/syn/pnr/reset_report.tcl RUN_LOG_NAME_STEM=6_reset
 
 pnr:
 	@status=0; for unit in $(PNR_RUNS); do \
@@ -129,10 +133,19 @@ pnr:
 	  echo "pnr: $$unit, log in $(PNR_DIR)/$$unit/flow.log"; \
 	  targets=all; \
 	  case " $(PNR_BLOCK_RUNS) " in *" $$unit "*) targets="all generate_abstract";; esac; \
-	  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_REPO=$(CURDIR) PNR_UNIT=$$unit \
-	    WORK_HOME=$(abspath $(PNR_DIR))/$$unit NUM_CORES=$(PNR_CORES) $$targets \
-	    > $(PNR_DIR)/$$unit/flow.log 2>&1 || { echo "pnr: $$unit failed"; status=1; }; \
+	  $(PNR_FLOW) PNR_UNIT=$$unit WORK_HOME=$(abspath $(PNR_DIR))/$$unit $$targets \
+	    > $(PNR_DIR)/$$unit/flow.log 2>&1 \
+	  && $(PNR_FLOW) PNR_UNIT=$$unit WORK_HOME=$(abspath $(PNR_DIR))/$$unit $(PNR_RESET) \
+	    > $(PNR_DIR)/$$unit/reset.log 2>&1 \
+	  || { echo "pnr: $$unit failed"; status=1; }; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) && exit $$status
+
+# Reset report and summary of finished layout runs, without laying them out again
+pnr-reset:
+	@status=0; for unit in $(PNR_RUNS); do \
+	  $(PNR_FLOW) PNR_UNIT=$$unit WORK_HOME=$(abspath $(PNR_DIR))/$$unit $(PNR_RESET) \
+	    > $(PNR_DIR)/$$unit/reset.log 2>&1 || { echo "pnr-reset: $$unit failed"; status=1; }; \
 	done; \
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) && exit $$status
 

@@ -10,6 +10,8 @@ CORNERS = ("WC", "BC")
 MACRO_BITS = 4096
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?)")
 UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
+RESET_LINE = re.compile(r"corner (\w+) reset setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?) "
+                        r"endpoints (\d+)")
 
 
 def flow_folder(run, kind):
@@ -48,6 +50,24 @@ def corner_report(path):
     return slack, unrouted
 
 
+def reset_report(path):
+    """Worst reset setup and hold slack per corner, or None for a run without rst_n."""
+    if not path.is_file():
+        raise RuntimeError(f"missing {path}")
+    lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
+    if lines == ["reset none"]:
+        return None
+    slack = {}
+    for line in lines:
+        match = RESET_LINE.fullmatch(line)
+        if not match:
+            raise RuntimeError(f"{path}: unparsed line '{line}'")
+        slack[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+    if set(slack) != set(CORNERS):
+        raise RuntimeError(f"{path}: needs both corners")
+    return slack
+
+
 def writable_memories(path):
     """Writable memories over the macro threshold that were not mapped to macros."""
     if not path.is_file():
@@ -79,14 +99,18 @@ def run_row(run):
     )
     (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     slack, unrouted = corner_report(reports / "6_corners.rpt")
+    reset = reset_report(reports / "6_reset.rpt")
     memories = writable_memories(results / "mem.json")
     if memories:
         raise RuntimeError(f"{run}: RAM over {MACRO_BITS} bits left as logic: {memories}")
 
-    passed = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in slack.values())
+    checked = list(slack.values()) + (list(reset.values()) if reset else [])
+    passed = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in checked)
     row = [run.name, str(cells), str(macros), f"{area:.0f}", f"{100 * utilization:.1f}"]
     for corner in CORNERS:
         row += [f"{slack[corner][0]:.1f}", f"{slack[corner][1]:.1f}"]
+    for corner in CORNERS:
+        row += [f"{reset[corner][0]:.1f}/{reset[corner][1]:.1f}" if reset else "none"]
     row += [str(drc), str(unrouted), "pass" if passed else "FAIL"]
     return row, passed
 
@@ -95,7 +119,7 @@ def main(runs):
     if not runs:
         sys.exit("usage: pnr_report.py build/pnr/<run> ...")
     header = ["run", "cells", "macros", "area um2", "util %", "WC setup", "WC hold",
-              "BC setup", "BC hold", "DRC", "unrouted", "result"]
+              "BC setup", "BC hold", "WC reset", "BC reset", "DRC", "unrouted", "result"]
     rows = []
     failed = False
     for run in runs:

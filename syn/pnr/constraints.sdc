@@ -1,14 +1,18 @@
 # Clock and port timing of a layout run at 491.52 MHz (ASAP7 times are in ps)
 #
-# A unit's ports are wires inside mcf_top, so each side of a port gets 20 % of
-# the period for the logic of the neighbouring unit (maximum delay). An input
-# changes no earlier than 5 % of the period after the clock (the shortest
-# path from a neighbouring register), and an output must hold for 1 % (the
-# neighbouring register's hold time and skew).
+# A unit's ports are wires inside mcf_top. For setup, each side of a port
+# gets 20 % of the period for the logic of the neighbouring unit, so the two
+# sides of one boundary may use up to 160 % of the period between them. Only
+# make synth times a boundary path whole, register to register, without
+# wires.
+#
+# For hold, both sides use one figure: the fastest clock to output of any
+# register the flow can place, 32.2 ps for DFFHQNx1 at the fast corner with
+# the smallest slew and load of its table. Inputs change no earlier than that
+# after the clock, and outputs must hold at least as long.
 set clock_period 2034
 set max_io_delay [expr {0.20 * $clock_period}]
-set min_input_delay [expr {0.05 * $clock_period}]
-set output_hold [expr {0.01 * $clock_period}]
+set min_io_delay 32.2
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -23,7 +27,7 @@ set reference [lindex [all_registers -clock_pins] 0]
 # Every input but the clock, rst_n included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set_input_delay -max $max_io_delay -clock clk -reference_pin $reference $inputs
-set_input_delay -min $min_input_delay -clock clk -reference_pin $reference $inputs
+set_input_delay -min $min_io_delay -clock clk -reference_pin $reference $inputs
 
 set_output_delay -max $max_io_delay -clock clk -reference_pin $reference [all_outputs]
-set_output_delay -min [expr {-$output_hold}] -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min [expr {-$min_io_delay}] -clock clk -reference_pin $reference [all_outputs]
