@@ -153,6 +153,15 @@ Weaknesses found by review, probes or reasoning
    * - Timing is known before placement only for most units
      - ``make synth`` times the netlists without wires, and only the units of
        the layout runs have been timed after placement.
+   * - Setup across unit boundaries after placement
+     - Each layout run allows a port path 80 % of the period, so the two
+       sides of one boundary may use up to 160 % between them. Only
+       ``make synth`` times a path across units whole, without wires and
+       with an ideal clock.
+   * - Clock skew between units
+     - A layout run takes its port delays from the clock pin of one of its
+       own registers. The skew between the clock trees of two units inside
+       mcf_top is in no timing run.
    * - Reset distribution of the full block is not timed
      - ``make synth`` times the paths from ``rst_n`` with the reset net as an
        ideal wire, +615.2 ps of setup slack over 28,311 endpoints. The buffer
