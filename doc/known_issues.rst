@@ -15,11 +15,13 @@ Release checks not complete
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Six runs have signed off: the first FFT stage with its rotator,
-       one tap combination of the combiner, the divider, the estimator's
-       weighted sums, the derotator's rotator and the tracking loop
-       (``first_stage``, ``window_taps``, ``divider``, ``accumulate``,
-       ``rotator``, ``track_loop``). The
+     - Six runs have signed off with the current constraint file: the
+       first FFT stage with its rotator, one tap combination of the
+       combiner, the divider, the estimator's weighted sums, the derotator's
+       rotator and the tracking loop (``first_stage``, ``window_taps``,
+       ``divider``, ``accumulate``, ``rotator``, ``track_loop``). The other
+       runs' states below were reached with the earlier minimum port delays
+       (101.7 ps in, 20.3 ps out). The
        retention run misses hold at the macros' write pins after four
        attempts (best -171.8 ps after repair, still repairing), and the
        reorder run has not finished detailed routing in three (its router
@@ -64,7 +66,10 @@ Targets and aims not met
    * - ``make ci`` within 60 minutes on two cores
      - Not met after two attempts. The best run took 77.3 minutes under
        ``taskset -c 0,1`` (77.0 of them the instrumented test run), on a
-       machine whose other six cores ran layout. The first attempt ran the
+       machine whose other six cores ran layout, on the code before the
+       three newest top-level tests, which add about a minute of test time
+       on one core. The two-core time was not measured again. The first
+       attempt ran the
        accuracy runs on 16 channels at once, made only the top model's own
        level public and started the slowest tests first (85.4 minutes). The
        second cut Python work per cycle in the top-level and unit

@@ -141,23 +141,24 @@ The same tests check every figure against its target on every run.
 | FFT pipeline against `numpy.fft`, 256 to 2,048 points and doubled-size halves | at least 80 dB (unit budget) | 86.9 dB worst (low-level input), 94 dB typical | `make test` (`units/fft`) |
 | Derotator error | at least 80 dB below the signal | 95.7 dB worst | `make test` (`units/derotator`) |
 | Fine estimator against NumPy on the same triples | within the tolerance derived from its widths (up to 1.2e-4 Q-grid bins) | 9.5e-6 Q-grid bins worst | `make test` (`units/estimator`) |
-| Mutants, 42 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 35 killed, 6 proved equivalent (eqy), 1 waived | `make mutants` |
+| Mutants, 44 deliberate one-line faults | every one killed, proved equivalent or waived (at most two) | 37 killed, 6 proved equivalent (eqy), 1 waived | `make mutants` |
 | Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,492 of 1,494), 99.4 % of branches (1,270 of 1,278) | `make coverage` |
 | Cover points of the test plan in the bound checkers | every one hit | 133 of 133 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
-| Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +56.8 ps, BC setup +1,284.8 ps and hold +23.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
-| Layout of one tap combination of the window combiner (a block of the combiner and acquisition runs), ASAP7, 491.52 MHz | as above | 10,662 cells, WC setup +272.0 ps and hold +102.9 ps, BC setup +1,009.8 ps and hold +50.7 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=window_taps` |
-| Layout of the shared divider (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,630 cells, WC setup +1,091.1 ps and hold +45.2 ps, BC setup +1,449.4 ps and hold +23.2 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=divider` |
-| Layout of the estimator's weighted sums (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,244 cells, WC setup +379.1 ps and hold +96.5 ps, BC setup +1,046.9 ps and hold +33.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=accumulate` |
-| Layout of the derotator's sample rotator (a block of the derotator run), ASAP7, 491.52 MHz | as above | 11,184 cells, WC setup +272.6 ps and hold +64.8 ps, BC setup +996.7 ps and hold +30.4 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=rotator` |
-| Layout of the tracking loop at 4 channels, ASAP7, 491.52 MHz | as above | 14,385 cells, WC setup +451.4 ps and hold +65.9 ps, BC setup +1,126.4 ps and hold +31.3 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_loop` |
+| Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +20.0 ps, BC setup +1,284.8 ps and hold +16.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
+| Layout of one tap combination of the window combiner (a block of the combiner and acquisition runs), ASAP7, 491.52 MHz | as above | 10,662 cells, WC setup +272.0 ps and hold +69.3 ps, BC setup +1,009.8 ps and hold +45.0 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=window_taps` |
+| Layout of the shared divider (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,630 cells, WC setup +1,091.1 ps and hold +45.2 ps, BC setup +1,449.4 ps and hold +19.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=divider` |
+| Layout of the estimator's weighted sums (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,244 cells, WC setup +379.1 ps and hold +69.9 ps, BC setup +1,046.9 ps and hold +22.0 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=accumulate` |
+| Layout of the derotator's sample rotator (a block of the derotator run), ASAP7, 491.52 MHz | as above | 11,184 cells, WC setup +272.6 ps and hold +21.6 ps, BC setup +996.7 ps and hold +25.7 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=rotator` |
+| Layout of the tracking loop at 4 channels, ASAP7, 491.52 MHz | as above | 14,385 cells, WC setup +451.4 ps and hold +24.4 ps, BC setup +1,126.4 ps and hold +24.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_loop` |
 | Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), and +615.2 ps on the paths from `rst_n` to its 28,311 endpoints with the reset net as an ideal wire, whose buffer tree is not timed; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
 
-`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed in 77.3 minutes
-on two cores (`taskset -c 0,1`, the other six cores busy with layout runs), 77.0 of them in
-the instrumented test run with 388 test items, against an aim of 60 minutes. On the final
-code it passed in 21.0 minutes on eight cores. The layout
-(`make pnr`) has signed off the first FFT stage, one tap combination of the window combiner,
-the divider, the estimator's weighted sums, the rotator and the tracking loop so far. See `doc/known_issues.rst`.
+`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) last ran on two cores
+(`taskset -c 0,1`, the other six cores busy with layout runs) before the newest top-level
+tests were added, and passed in 77.3 minutes against an aim of 60 minutes. On the current
+code it passed in 22 minutes on eight cores while two layout runs held six of them, with
+389 test items. The layout (`make pnr`) has signed off the first FFT stage, one tap
+combination of the window combiner, the divider, the estimator's weighted sums, the rotator
+and the tracking loop with the current constraint file. See `doc/known_issues.rst`.
