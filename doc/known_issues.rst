@@ -51,8 +51,8 @@ Release checks not complete
        placement and was stopped unfinished in global placement to free
        the machine.
    * - Release 1.0
-     - Not declared, because ``make pnr`` does not pass and ``make ci``
-       misses its two-core time. The VERSION register already reads 1.0.
+     - Not declared, because ``make pnr`` does not pass. The VERSION
+       register already reads 1.0.
 
 Targets and aims not met
 ------------------------
@@ -63,21 +63,6 @@ Targets and aims not met
 
    * - Item
      - Reason and current state
-   * - ``make ci`` within 60 minutes on two cores
-     - Not met after two attempts. The best run took 77.3 minutes under
-       ``taskset -c 0,1`` (77.0 of them the instrumented test run), on a
-       machine whose other six cores ran layout, on the code before the
-       three newest top-level tests, which add about a minute of test time
-       on one core. The two-core time was not measured again. The first
-       attempt ran the
-       accuracy runs on 16 channels at once, made only the top model's own
-       level public and started the slowest tests first (85.4 minutes). The
-       second cut Python work per cycle in the top-level and unit
-       testbenches, narrowed ten mutant rows to their killing test and moved
-       one equivalence proof to Yosys's own induction. The rest is mostly
-       the Verilator model of the top (about two thirds of a top-level
-       test's CPU, a tenth of that in the runtime's assertion-enable calls)
-       and cocotb's task switching at every cycle.
    * - u_acquisition below 60,000 cells
      - About 97,000 cells after the gather's taps were shared. The coarse
        search holds 57,000 of them, mostly its two per-shift sum RAMs,

@@ -155,10 +155,11 @@ The same tests check every figure against its target on every run.
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), and +615.2 ps on the paths from `rst_n` to its 28,311 endpoints with the reset net as an ideal wire, whose buffer tree is not timed; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
 
-`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) last ran on two cores
-(`taskset -c 0,1`, the other six cores busy with layout runs) before the newest top-level
-tests were added, and passed in 77.3 minutes against an aim of 60 minutes. On the current
-code it passed in 22 minutes on eight cores while two layout runs held six of them, with
-389 test items. The layout (`make pnr`) has signed off the first FFT stage, one tap
-combination of the window combiner, the divider, the estimator's weighted sums, the rotator
-and the tracking loop with the current constraint file. See `doc/known_issues.rst`.
+`make ci` (through `.ci/run`, from a fresh clone with an empty HOME) passed on the current
+code in 31 minutes on two cores (`taskset -c 0,1`, the other six cores idle), with 389 test
+items, and in 22 minutes on eight cores while two layout runs held six of them. An earlier
+two-core run of older code, with the other six cores running layouts, took 77.3 minutes, so
+the time depends on the load beside it. The layout (`make pnr`) has signed off the first FFT
+stage, one tap combination of the window combiner, the divider, the estimator's weighted
+sums, the rotator and the tracking loop with the current constraint file. See
+`doc/known_issues.rst`.
