@@ -19,7 +19,7 @@ from env import (
     watchdog,
 )
 from model import mcf_model as mm
-from test_control_events import start_env, to_cycle
+from test_control_events import drive_credit, start_env, to_cycle
 
 # Cycle of the count after the beat, transfer or tlast handshake that causes it
 COUNT_DELAY = {
@@ -103,15 +103,6 @@ async def drive_beats(dut, beats):
     dut.s_axis_tuser.value = 0
 
 
-async def drive_transfer(dut, cycle, channel, count):
-    await to_cycle(dut, cycle)
-    dut.s_axis_credit_tdest.value = channel
-    dut.s_axis_credit_tdata.value = count
-    dut.s_axis_credit_tvalid.value = 1
-    await RisingEdge(dut.clk)
-    dut.s_axis_credit_tvalid.value = 0
-
-
 @cocotb.test(**watchdog(200_000))
 async def counter_cycles(dut):
     """DROP_DISABLED, DROP_IDLE, DROP_POLICED, CREDIT_OVERFLOW and RECORD_SENT: a read whose
@@ -153,7 +144,7 @@ async def counter_cycles(dut):
         if counter is overflow:
             log = outputs.transfers
             mark = len(log)
-            cocotb.start_soon(drive_transfer(dut, cause, channel, 1))
+            cocotb.start_soon(drive_credit(dut, channel, cause))
         else:
             log = times.beats
             mark = len(log)
