@@ -51,6 +51,14 @@ export SYNTH_MEMORY_MAX_BITS = 17920
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 	-macro_clustering_size 2 -macro_clustering_max_diameter 20
 
+# Hold repair target of the runs that take it below. The flow repairs hold
+# after clock tree synthesis and again after global routing, with estimated
+# wires, and does not repair after detailed routing. In the scheduler,
+# lane_pair and input_memory runs the routed wires then took up to 12.4 ps
+# off the repaired slack, so those runs repair to +40 ps instead of zero.
+# Sign-off still takes zero.
+PNR_HOLD_MARGIN = 40
+
 # Floorplan defaults, changed per run below
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
@@ -61,8 +69,11 @@ PNR_REDUCED = NUM_CHANNELS 4 INPUT_WORDS 8192 NUM_RETENTION 2
 # Runs: top module, parameters and floorplan. A block run takes the
 # parameters of its instances in the run that reads it.
 ifeq ($(PNR_UNIT),track_capture)
+  # At 50 % its detailed routing still had 458 violations after three
+  # passes and three hours, so we give the router more room
   export DESIGN_NAME = mcf_track_capture
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
+  export CORE_UTILIZATION = 40
 else ifeq ($(PNR_UNIT),retention)
   export DESIGN_NAME = mcf_retention
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
@@ -108,9 +119,11 @@ else ifeq ($(PNR_UNIT),ingress)
 else ifeq ($(PNR_UNIT),scheduler)
   export DESIGN_NAME = mcf_scheduler
   export VERILOG_TOP_PARAMS = $(PNR_REDUCED)
+  export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN)
 else ifeq ($(PNR_UNIT),lane_pair)
   export DESIGN_NAME = mcf_fft_lane_pair
   export CORE_UTILIZATION = 40
+  export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN)
 else ifeq ($(PNR_UNIT),reorder)
   # Room for the hold buffers in front of the 71 macros
   export DESIGN_NAME = mcf_reorder
@@ -126,6 +139,7 @@ else ifeq ($(PNR_UNIT),input_memory)
   export DIE_AREA = 0 0 480 630
   export CORE_AREA = 2 2 478 628
   export MACRO_PLACEMENT_TCL = $(PNR_REPO)/syn/pnr/input_memory_macros.tcl
+  export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN)
 else ifeq ($(PNR_UNIT),track_loop)
   export DESIGN_NAME = mcf_track_loop
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
