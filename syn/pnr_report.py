@@ -2,6 +2,7 @@
 """One row per layout run from the OpenROAD flow's reports (make pnr)."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -39,9 +40,9 @@ def corner_report(path):
     for line in path.read_text().splitlines():
         corner = CORNER_LINE.fullmatch(line.strip())
         count = UNROUTED_LINE.fullmatch(line.strip())
-        if corner:
+        if corner and corner.group(1) not in slack:
             slack[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
-        elif count:
+        elif count and unrouted is None:
             unrouted = int(count.group(1))
         else:
             raise RuntimeError(f"{path}: unparsed line '{line}'")
@@ -60,7 +61,7 @@ def reset_report(path):
     slack = {}
     for line in lines:
         match = RESET_LINE.fullmatch(line)
-        if not match:
+        if not match or match.group(1) in slack:
             raise RuntimeError(f"{path}: unparsed line '{line}'")
         slack[match.group(1)] = (float(match.group(2)), float(match.group(3)))
     if set(slack) != set(CORNERS):
@@ -104,8 +105,10 @@ def run_row(run):
     if memories:
         raise RuntimeError(f"{run}: RAM over {MACRO_BITS} bits left as logic: {memories}")
 
-    checked = list(slack.values()) + (list(reset.values()) if reset else [])
-    passed = drc == 0 and unrouted == 0 and all(s >= 0 and h >= 0 for s, h in checked)
+    # A slack between -0.05 and 0 ps is written as -0.0, which compares equal to zero
+    checked = [value for pair in list(slack.values()) + (list(reset.values()) if reset else [])
+               for value in pair]
+    passed = drc == 0 and unrouted == 0 and all(math.copysign(1, value) > 0 for value in checked)
     row = [run.name, str(cells), str(macros), f"{area:.0f}", f"{100 * utilization:.1f}"]
     for corner in CORNERS:
         row += [f"{slack[corner][0]:.1f}", f"{slack[corner][1]:.1f}"]
