@@ -9,10 +9,17 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 MACRO_BITS = 4096
+REPOSITORY = Path(__file__).resolve().parents[1]
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?)")
 UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
 RESET_LINE = re.compile(r"corner (\w+) reset setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?) "
                         r"endpoints (\d+)")
+
+# The flow resynthesizes a run when a listed RTL file or the SDC changes, but
+# not for an included header, a new file list or a new setting in config.mk.
+# Each source must therefore be older than the run's synthesis.
+SOURCES = ("rtl/**/*.v", "rtl/**/*.vh", "rtl/mcf_top.f", "syn/pnr/*.v", "syn/pnr/constraints.sdc",
+           "syn/pnr/config.mk", "syn/pnr/block_parameters.tcl")
 
 
 def flow_folder(run, kind):
@@ -69,6 +76,33 @@ def reset_report(path):
     return slack
 
 
+def modified(path):
+    if not path.is_file():
+        raise RuntimeError(f"missing {path}")
+    return path.stat().st_mtime
+
+
+def check_current(run, logs, reports, results):
+    """Fail reports that an older layout left behind"""
+    synthesized = modified(results / "1_1_yosys_canonicalize.rtlil")
+    for pattern in SOURCES:
+        for source in REPOSITORY.glob(pattern):
+            if source.stat().st_mtime > synthesized:
+                raise RuntimeError(f"{run}: {source.relative_to(REPOSITORY)} changed after "
+                                   f"synthesis, so the layout is out of date")
+
+    # A later flow run that stopped early leaves a newer stage log or database
+    final = modified(reports / "6_corners.rpt")
+    stages = [*logs.glob("[1-5]_*"), *logs.glob("6_1_fill*"), *results.glob("*.odb"),
+              results / "mem.json"]
+    for stage in stages:
+        if modified(stage) > final:
+            raise RuntimeError(f"{run}: {stage.name} is newer than 6_corners.rpt, "
+                               f"so a later flow run did not finish")
+    if modified(reports / "6_reset.rpt") < final:
+        raise RuntimeError(f"{run}: 6_reset.rpt is older than 6_corners.rpt")
+
+
 def writable_memories(path):
     """Writable memories over the macro threshold that were not mapped to macros."""
     if not path.is_file():
@@ -104,6 +138,7 @@ def run_row(run):
     memories = writable_memories(results / "mem.json")
     if memories:
         raise RuntimeError(f"{run}: RAM over {MACRO_BITS} bits left as logic: {memories}")
+    check_current(run, logs, reports, results)
 
     # A slack between -0.05 and 0 ps is written as -0.0, which compares equal to zero
     checked = [value for pair in list(slack.values()) + (list(reset.values()) if reset else [])
