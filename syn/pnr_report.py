@@ -8,12 +8,16 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+HEADER = ["run", "cells", "macros", "area um2", "util %", "WC setup", "WC hold", "BC setup",
+          "BC hold", "WC reset", "BC reset", "DRC", "unrouted", "result"]
 MACRO_BITS = 4096
 REPOSITORY = Path(__file__).resolve().parents[1]
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?)")
 UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
 RESET_LINE = re.compile(r"corner (\w+) reset setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?) "
                         r"endpoints (\d+)")
+LEF_LINE = re.compile(r"LEF file: (\S+)\.lef, ")
+LIBERTY_LINE = re.compile(r"read_liberty -corner (\w+) (\S+)")
 
 # The flow resynthesizes a run when a listed RTL file or the SDC changes, but
 # not for an included header, a new file list or a new setting in config.mk.
@@ -103,6 +107,41 @@ def check_current(run, logs, reports, results):
         raise RuntimeError(f"{run}: 6_reset.rpt is older than 6_corners.rpt")
 
 
+def log_text(path):
+    if not path.is_file():
+        raise RuntimeError(f"missing {path}")
+    return path.read_text(errors="replace")
+
+
+def block_runs(run, logs, reports, results):
+    """Runs whose abstracts this run read, each model read at its own corner"""
+    read = [set(LIBERTY_LINE.findall(log_text(logs / name)))
+            for name in ("6_report.log", "6_reset.log")]
+    blocks = []
+    for stem in map(Path, LEF_LINE.findall(log_text(logs / "1_synth.log"))):
+        # Platform views are not in a flow result folder
+        if len(stem.parents) < 5 or stem.parents[3].name != "results":
+            continue
+        abstract = [stem.with_name(f"{stem.name}.lef")]
+        for corner in CORNERS:
+            model = stem.with_name(f"{stem.name}_{corner}.lib")
+            if any((corner, str(model)) not in models for models in read):
+                raise RuntimeError(f"{run}: no {corner} timing read from {model}")
+            abstract.append(model)
+
+        # The abstract must come from the block's last layout and be the one this run read
+        block = stem.parents[4]
+        signed = modified(flow_folder(block, "reports") / "6_corners.rpt")
+        if any(modified(path) < signed for path in abstract):
+            raise RuntimeError(f"{run}: the abstract of {block.name} is older than its layout")
+        final = modified(reports / "6_corners.rpt")
+        if (modified(abstract[0]) > modified(results / "1_synth.odb")
+                or any(modified(model) > final for model in abstract[1:])):
+            raise RuntimeError(f"{run}: {block.name} was laid out again after this run read it")
+        blocks.append(block)
+    return blocks
+
+
 def writable_memories(path):
     """Writable memories over the macro threshold that were not mapped to macros."""
     if not path.is_file():
@@ -139,11 +178,17 @@ def run_row(run):
     if memories:
         raise RuntimeError(f"{run}: RAM over {MACRO_BITS} bits left as logic: {memories}")
     check_current(run, logs, reports, results)
+    blocks_passed = True
+    for block in block_runs(run, logs, reports, results):
+        if not report_row(block)[1]:
+            print(f"pnr_report: {run.name} reads {block.name}, which fails", file=sys.stderr)
+            blocks_passed = False
 
     # A slack between -0.05 and 0 ps is written as -0.0, which compares equal to zero
     checked = [value for pair in list(slack.values()) + (list(reset.values()) if reset else [])
                for value in pair]
-    passed = drc == 0 and unrouted == 0 and all(math.copysign(1, value) > 0 for value in checked)
+    passed = (blocks_passed and drc == 0 and unrouted == 0
+              and all(math.copysign(1, value) > 0 for value in checked))
     row = [run.name, str(cells), str(macros), f"{area:.0f}", f"{100 * utilization:.1f}"]
     for corner in CORNERS:
         row += [f"{slack[corner][0]:.1f}", f"{slack[corner][1]:.1f}"]
@@ -153,23 +198,25 @@ def run_row(run):
     return row, passed
 
 
+def report_row(run):
+    try:
+        return run_row(Path(run))
+    except (RuntimeError, KeyError, ValueError) as error:
+        print(f"pnr_report: {error}", file=sys.stderr)
+        return [Path(run).name, "no report"] + [""] * (len(HEADER) - 3) + ["FAIL"], False
+
+
 def main(runs):
     if not runs:
         sys.exit("usage: pnr_report.py build/pnr/<run> ...")
-    header = ["run", "cells", "macros", "area um2", "util %", "WC setup", "WC hold",
-              "BC setup", "BC hold", "WC reset", "BC reset", "DRC", "unrouted", "result"]
     rows = []
     failed = False
     for run in runs:
-        try:
-            row, passed = run_row(Path(run))
-        except (RuntimeError, KeyError, ValueError) as error:
-            print(f"pnr_report: {error}", file=sys.stderr)
-            row, passed = [Path(run).name, "no report"] + [""] * (len(header) - 3) + ["FAIL"], False
+        row, passed = report_row(run)
         rows.append(row)
         failed |= not passed
-    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
-    for row in [header] + rows:
+    widths = [max(len(row[i]) for row in rows + [HEADER]) for i in range(len(HEADER))]
+    for row in [HEADER] + rows:
         print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
     sys.exit(1 if failed else 0)
 
