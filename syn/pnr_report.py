@@ -129,7 +129,7 @@ def block_runs(run, logs, reports, results):
                 raise RuntimeError(f"{run}: no {corner} timing read from {model}")
             abstract.append(model)
 
-        # The abstract must come from the block's last layout and be the one this run read
+        # The abstract must come from the block's last layout, and this run must have read it
         block = stem.parents[4]
         signed = modified(flow_folder(block, "reports") / "6_corners.rpt")
         if any(modified(path) < signed for path in abstract):
@@ -137,7 +137,8 @@ def block_runs(run, logs, reports, results):
         final = modified(reports / "6_corners.rpt")
         if (modified(abstract[0]) > modified(results / "1_synth.odb")
                 or any(modified(model) > final for model in abstract[1:])):
-            raise RuntimeError(f"{run}: {block.name} was laid out again after this run read it")
+            raise RuntimeError(f"{run}: the abstract of {block.name} was rewritten after this run "
+                               f"read it")
         blocks.append(block)
     return blocks
 
