@@ -124,7 +124,8 @@ PNR_DIR   := $(BUILD)/pnr
 PNR_RUNS   = $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT))
 PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	PNR_REPO=$(CURDIR) NUM_CORES=$(PNR_CORES)
-# Reset paths of the routed run, with the buffer tree that the flow built for rst_n
+# Reset paths of the routed run, with the buffer tree that the flow built for
+# rst_n, and hold through the outputs of the blocks that the run reads
 PNR_RESET  = run RUN_SCRIPT=$(CURDIR)/syn/pnr/reset_report.tcl RUN_LOG_NAME_STEM=6_reset
 
 pnr:

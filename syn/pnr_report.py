@@ -17,6 +17,8 @@ UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
 RESET_LINE = re.compile(r"corner (\w+) reset setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?) "
                         r"endpoints (\d+)")
 LEF_LINE = re.compile(r"LEF file: (\S+)\.lef, ")
+BLOCK_HOLD_LINE = re.compile(r"block (\S+) pin (\S+) corner (\w+) hold (none|-?\d+(?:\.\d+)?)")
+SPREAD_LINE = re.compile(r"output (\S+) corner (\w+) spread (\d+(?:\.\d+)?)")
 LIBERTY_LINE = re.compile(r"read_liberty -corner (\w+) (\S+)")
 
 # The flow resynthesizes a run when a listed RTL file or the SDC changes, but
@@ -113,11 +115,56 @@ def log_text(path):
     return path.read_text(errors="replace")
 
 
+def block_report(path, final):
+    """Hold through the outputs of the blocks read and the arrival spread at the run's outputs"""
+    if modified(path) < final:
+        raise RuntimeError(f"{path} is older than 6_corners.rpt")
+    holds = {}
+    spreads = {}
+    for line in path.read_text().splitlines():
+        hold = BLOCK_HOLD_LINE.fullmatch(line.strip())
+        spread = SPREAD_LINE.fullmatch(line.strip())
+        if hold:
+            # Every instance of a block writes its own line, and the worst one counts
+            key = hold.group(1, 2, 3)
+            found = [] if hold.group(4) == "none" else [float(hold.group(4))]
+            found += [] if holds.get(key) is None else [holds[key]]
+            holds[key] = min(found, key=lambda value: (value, math.copysign(1, value)),
+                             default=None)
+        elif spread and spread.group(1, 2) not in spreads:
+            spreads[spread.group(1, 2)] = float(spread.group(3))
+        else:
+            raise RuntimeError(f"{path}: unparsed line '{line}'")
+    return holds, spreads
+
+
+def model_hold_misses(run, module, holds, block_spreads):
+    """Hold through a block's outputs, less what the block's timing model hides"""
+    misses = []
+    for corner in CORNERS:
+        if not any(key[0] == module and key[2] == corner for key in holds):
+            raise RuntimeError(f"{run}: no hold through the outputs of {module} at {corner}")
+    for (name, pin, corner), hold in holds.items():
+        if name != module or hold is None:
+            continue
+        if (pin, corner) not in block_spreads:
+            raise RuntimeError(f"{run}: no arrival spread for {module} output {pin} at {corner}")
+        spread = block_spreads[pin, corner]
+        if math.copysign(1, hold) < 0 or hold < spread:
+            misses.append(f"{run.name}: hold through {module} output {pin} at {corner} is "
+                          f"{hold - spread:.3f} ps ({hold:.3f} ps in the model, which hides "
+                          f"{spread:.3f} ps)")
+    return misses
+
+
 def block_runs(run, logs, reports, results):
-    """Runs whose abstracts this run read, each model read at its own corner"""
+    """Runs whose abstracts this run read, each model read at its own corner, and the
+    hold misses through their outputs"""
     read = [set(LIBERTY_LINE.findall(log_text(logs / name)))
             for name in ("6_report.log", "6_reset.log")]
     blocks = []
+    misses = []
+    holds = None
     for stem in map(Path, LEF_LINE.findall(log_text(logs / "1_synth.log"))):
         # Platform views are not in a flow result folder
         if len(stem.parents) < 5 or stem.parents[3].name != "results":
@@ -140,7 +187,12 @@ def block_runs(run, logs, reports, results):
             raise RuntimeError(f"{run}: the abstract of {block.name} was rewritten after this run "
                                f"read it")
         blocks.append(block)
-    return blocks
+
+        if holds is None:
+            holds, _ = block_report(reports / "6_blocks.rpt", final)
+        _, spreads = block_report(flow_folder(block, "reports") / "6_blocks.rpt", signed)
+        misses += model_hold_misses(run, stem.name, holds, spreads)
+    return blocks, misses
 
 
 def writable_memories(path):
@@ -179,8 +231,11 @@ def run_row(run):
     if memories:
         raise RuntimeError(f"{run}: RAM over {MACRO_BITS} bits left as logic: {memories}")
     check_current(run, logs, reports, results)
-    blocks_passed = True
-    for block in block_runs(run, logs, reports, results):
+    blocks, misses = block_runs(run, logs, reports, results)
+    for miss in misses:
+        print(f"pnr_report: {miss}", file=sys.stderr)
+    blocks_passed = not misses
+    for block in blocks:
         if not report_row(block)[1]:
             print(f"pnr_report: {run.name} reads {block.name}, which fails", file=sys.stderr)
             blocks_passed = False
