@@ -18,7 +18,7 @@ RESET_LINE = re.compile(r"corner (\w+) reset setup (-?\d+(?:\.\d+)?) hold (-?\d+
                         r"endpoints (\d+)")
 LEF_LINE = re.compile(r"LEF file: (\S+)\.lef, ")
 BLOCK_HOLD_LINE = re.compile(r"block (\S+) pin (\S+) corner (\w+) hold (none|-?\d+(?:\.\d+)?)")
-SPREAD_LINE = re.compile(r"output (\S+) corner (\w+) spread (\d+(?:\.\d+)?)")
+SPREAD_LINE = re.compile(r"output (\S+) corner (\w+) spread (-?\d+(?:\.\d+)?)")
 LIBERTY_LINE = re.compile(r"read_liberty -corner (\w+) (\S+)")
 
 # The flow resynthesizes a run when a listed RTL file or the SDC changes, but
