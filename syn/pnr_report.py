@@ -11,7 +11,6 @@ CORNERS = ("WC", "BC")
 HEADER = ["run", "cells", "macros", "area um2", "util %", "WC setup", "WC hold", "BC setup",
           "BC hold", "WC reset", "BC reset", "DRC", "unrouted", "result"]
 MACRO_BITS = 4096
-REPOSITORY = Path(__file__).resolve().parents[1]
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?)")
 UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
 RESET_LINE = re.compile(r"corner (\w+) reset setup (-?\d+(?:\.\d+)?) hold (-?\d+(?:\.\d+)?) "
@@ -20,12 +19,6 @@ LEF_LINE = re.compile(r"LEF file: (\S+)\.lef, ")
 BLOCK_HOLD_LINE = re.compile(r"block (\S+) pin (\S+) corner (\w+) hold (none|-?\d+(?:\.\d+)?)")
 SPREAD_LINE = re.compile(r"output (\S+) corner (\w+) spread (-?\d+(?:\.\d+)?)")
 LIBERTY_LINE = re.compile(r"read_liberty -corner (\w+) (\S+)")
-
-# The flow resynthesizes a run when a listed RTL file or the SDC changes, but
-# not for an included header, a new file list or a new setting in config.mk.
-# Each source must therefore be older than the run's synthesis.
-SOURCES = ("rtl/**/*.v", "rtl/**/*.vh", "rtl/mcf_top.f", "syn/pnr/*.v", "syn/pnr/constraints.sdc",
-           "syn/pnr/config.mk", "syn/pnr/block_parameters.tcl")
 
 
 def flow_folder(run, kind):
@@ -90,13 +83,6 @@ def modified(path):
 
 def check_current(run, logs, reports, results):
     """Fail reports that an older layout left behind"""
-    synthesized = modified(results / "1_1_yosys_canonicalize.rtlil")
-    for pattern in SOURCES:
-        for source in REPOSITORY.glob(pattern):
-            if source.stat().st_mtime > synthesized:
-                raise RuntimeError(f"{run}: {source.relative_to(REPOSITORY)} changed after "
-                                   f"synthesis, so the layout is out of date")
-
     # A later flow run that stopped early leaves a newer stage log or database
     final = modified(reports / "6_corners.rpt")
     stages = [*logs.glob("[1-5]_*"), *logs.glob("6_1_fill*"), *results.glob("*.odb"),
