@@ -113,8 +113,8 @@ synth: $(SYNTH_LIBS)
 # Layout with the OpenROAD flow, one run per unit of syn/pnr/config.mk
 # (make pnr PNR_UNIT=<run>, or every run in turn with PNR_UNIT=all)
 PNR_UNIT  ?= all
-PNR_UNITS ?= track_capture retention search_lane window_taps acquisition registers divider \
-	accumulate estimator rotator derotator combiner ingress scheduler lane_pair reorder \
+PNR_UNITS ?= track_capture track_stale retention search_lane window_taps acquisition registers \
+	divider accumulate estimator rotator derotator combiner ingress scheduler lane_pair reorder \
 	input_memory track_loop first_stage
 # Runs that other runs read as macros also write their abstract (LEF and
 # Liberty per corner), so they must come before those runs

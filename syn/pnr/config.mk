@@ -74,6 +74,8 @@ ifeq ($(PNR_UNIT),track_capture)
   export DESIGN_NAME = mcf_track_capture
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
   export CORE_UTILIZATION = 40
+else ifeq ($(PNR_UNIT),track_stale)
+  export DESIGN_NAME = mcf_track_stale
 else ifeq ($(PNR_UNIT),retention)
   export DESIGN_NAME = mcf_retention
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4 NUM_RETENTION 2
