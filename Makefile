@@ -115,7 +115,7 @@ synth: $(SYNTH_LIBS)
 PNR_UNIT  ?= all
 PNR_UNITS ?= track_capture retention search_lane window_taps acquisition registers divider \
 	accumulate estimator rotator derotator combiner ingress scheduler lane_pair reorder \
-	input_memory track_loop first_stage
+	input_memory track_loop first_stage lane_stages_2_3 lane_stage_5 lane_stages_6_9 pipeline_end
 # Runs that other runs read as macros also write their abstract (LEF and
 # Liberty per corner), so they must come before those runs
 PNR_BLOCK_RUNS := $(shell sed -n 's/^PNR_BLOCK_RUNS *= *//p' syn/pnr/config.mk)

@@ -9,12 +9,13 @@ PNR_REPO ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
-# Sources: the whole block, the macro models and the layout harness. slang
+# Sources: the whole block, the macro models and the layout harnesses. slang
 # elaborates only what lies below the run's top module, and the macro models
 # are replaced by their Liberty views.
 PNR_RTL_FILES := $(addprefix $(PNR_REPO)/,$(shell grep -v '^\s*\(#\|$$\)' $(PNR_REPO)/rtl/mcf_top.f))
 export VERILOG_FILES = $(PNR_RTL_FILES) $(wildcard $(PNR_REPO)/rtl/macros/*.v) \
-	$(PNR_REPO)/syn/pnr/mcf_fft_lane_pair.v
+	$(PNR_REPO)/syn/pnr/mcf_fft_lane_pair.v $(PNR_REPO)/syn/pnr/mcf_fft_lane_stages.v \
+	$(PNR_REPO)/syn/pnr/mcf_fft_pipeline_end.v
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
 export SDC_FILE = $(PNR_REPO)/syn/pnr/constraints.sdc
 
@@ -145,6 +146,19 @@ else ifeq ($(PNR_UNIT),track_loop)
   export VERILOG_TOP_PARAMS = NUM_CHANNELS 4
 else ifeq ($(PNR_UNIT),first_stage)
   export DESIGN_NAME = mcf_fft_first_stage
+else ifeq ($(PNR_UNIT),lane_stages_2_3)
+  # Delay lines on macros as in lane_pair, so its hold repair target too
+  export DESIGN_NAME = mcf_fft_lane_stages
+  export VERILOG_TOP_PARAMS = FIRST_STAGE 2 LAST_STAGE 3
+  export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN)
+else ifeq ($(PNR_UNIT),lane_stage_5)
+  export DESIGN_NAME = mcf_fft_lane_stages
+  export VERILOG_TOP_PARAMS = FIRST_STAGE 5 LAST_STAGE 5
+else ifeq ($(PNR_UNIT),lane_stages_6_9)
+  export DESIGN_NAME = mcf_fft_lane_stages
+  export VERILOG_TOP_PARAMS = FIRST_STAGE 6 LAST_STAGE 9
+else ifeq ($(PNR_UNIT),pipeline_end)
+  export DESIGN_NAME = mcf_fft_pipeline_end
 else
   $(error PNR_UNIT $(PNR_UNIT) is not a layout run of syn/pnr/config.mk)
 endif
