@@ -54,22 +54,31 @@ ci:
 lint: lint-verilator lint-slang lint-format
 
 lint-format:
-	@for file in rtl/*.v rtl/macros/*.v; do \
+	@for file in rtl/*.v rtl/macros/*.v syn/pnr/*.v; do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not Verible-formatted: $$file"; exit 1; }; \
 	done
 
-# Units built ahead of their wiring into the top are linted on their own
+# Units built ahead of their wiring into the top, and the layout harnesses,
+# are linted on their own
+PNR_HARNESSES := mcf_fft_lane_pair mcf_fft_lane_stages mcf_fft_pipeline_end
+
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl -f $(FILELIST) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall -Irtl -f $(FILELIST) --top-module $(TOP) $(REDUCED)
 	$(VERILATOR) --lint-only -Wall -Irtl -f rtl/divider.f --top-module mcf_divider
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/mcf_inverse_table.v --top-module mcf_inverse_table
+	for top in $(PNR_HARNESSES); do \
+	  $(VERILATOR) --lint-only -Wall -Irtl -f $(FILELIST) syn/pnr/$$top.v --top-module $$top || exit 1; \
+	done
 
 lint-slang:
 	$(SLANG) -Irtl -f $(FILELIST) --top $(TOP) -Wextra -Werror --error-limit=0
 	$(SLANG) -Irtl -f $(FILELIST) --top $(TOP) -Wextra -Werror --error-limit=0 $(REDUCED_SLANG)
 	$(SLANG) -Irtl -f rtl/divider.f --top mcf_divider -Wextra -Werror --error-limit=0
 	$(SLANG) -Irtl rtl/mcf_inverse_table.v --top mcf_inverse_table -Wextra -Werror --error-limit=0
+	for top in $(PNR_HARNESSES); do \
+	  $(SLANG) -Irtl -f $(FILELIST) syn/pnr/$$top.v --top $$top -Wextra -Werror --error-limit=0 || exit 1; \
+	done
 
 elab:
 	mkdir -p $(BUILD)/elab
