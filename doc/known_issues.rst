@@ -15,41 +15,41 @@ Release checks not complete
    * - Item
      - Reason and current state
    * - ``make pnr``
-     - Six runs have signed off with the current constraint file: the
-       first FFT stage with its rotator, one tap combination of the
-       combiner, the divider, the estimator's weighted sums, the derotator's
-       rotator and the tracking loop (``first_stage``, ``window_taps``,
-       ``divider``, ``accumulate``, ``rotator``, ``track_loop``). The other
-       runs' states below were reached with the earlier minimum port delays
-       (101.7 ps in, 20.3 ps out). The
-       retention run misses hold at the macros' write pins after four
-       attempts (best -171.8 ps after repair, still repairing), and the
-       reorder run has not finished detailed routing in three (its router
-       needed 17.5 GB). The derotator and scheduler runs were stopped in
-       detailed routing, unfinished. The other runs of the list in
-       ``syn/README.rst`` (Layout) have not finished. Their state is given
-       there, run by run.
-   * - FFT parts in no layout run
-     - Lane stages 2 to 9 with their three other rotators (smaller copies of
-       the laid-out pair), the pipeline's job FIFO and the FFT's wiring.
+     - Does not pass. With the present configuration and report three runs
+       sign off (track_capture, track_stale, scheduler) and the input
+       memory fails. The other twenty runs have not been laid out with them.
+       Their last states are in ``syn/README.rst`` (Layout, Results).
+   * - Input memory layout runs out of memory
+     - With the +40 ps hold target the repair adds 15,612 buffers, and the
+       detailed router was stopped by the system at 24.3 GB (80 % of its
+       first pass, 16,706 violations) on a 24 GB machine with nothing else
+       running. Without the target the run finished with WC hold -8.1 ps and
+       BC hold -1.9 ps, so neither setting signs off. The run is full size
+       (58,401 cells, 320 macros), past the 40,000 cells of the others.
+   * - Retention layout misses hold
+     - The macro clock tree arrives far later than the register tree, and
+       the pending write registers feed the macros' write pins directly
+       (best -171.8 ps after repair, with the flow's macro placer). An
+       experiment with the macros in a fixed grid was free of hold
+       violations after global routing but is not in the configuration and
+       was not routed.
+   * - Hold through block outputs
+     - A block's timing model gives one arrival per output, the latest over
+       both corners, which the flow's hold repair takes as is. The report
+       subtracts the hidden spread (190 to 200 ps at BC for registered
+       outputs in the scheduler run), so the acquisition, estimator,
+       derotator and combiner runs can fail the check after the flow passes
+       them. None has been laid out since. The spread is a correction per
+       output, not a flat timing of the unit with its blocks.
+   * - FFT runs not laid out
+     - Every part of the FFT is now in a run (lane_stages_2_3, lane_stage_5,
+       lane_stages_6_9, pipeline_end), checked by synthesis and floorplan
+       only. Their layouts have not been run.
    * - Layout runs below the reduced size
      - The acquisition run has one retention buffer (its own logic maps to
        40,730 cells at two, even with its lanes and taps as blocks) and the
        register run two channels (55,714 cells at four). At these sizes the
        pilot tables are flops, so no layout run has them on macros.
-   * - Units laid out with blocks
-     - The acquisition, estimator, derotator and combiner runs read their
-       largest children as blocks from the children's own runs. Only the
-       derotator has gone past the floorplan, through global routing with
-       no setup or hold violation at its block pins. Its detailed routing
-       has not finished.
-   * - Full-size input memory layout
-     - ``make pnr PNR_UNIT=input_memory`` maps to 58,401 cells and 320
-       macros, past the 40,000 cells of the other runs. The flow's macro
-       placer found no solution in the first attempt. The second attempt,
-       with the macros in a fixed grid, passed floorplan and macro
-       placement and was stopped unfinished in global placement to free
-       the machine.
    * - Release 1.0
      - Not declared, because ``make pnr`` does not pass. The VERSION
        register already reads 1.0.

@@ -84,7 +84,7 @@ make ci
 ```
 
 which runs five targets side by side: `make lint` (Verilator -Wall and slang on the
-full and the reduced build, and on the standalone divider and inverse table), `make elab`
+full and the reduced build, and on the standalone divider, the inverse table and the layout harnesses), `make elab`
 (Yosys elaboration: no latch, loop, undriven or multiply driven net), `make coverage`,
 `make formal` (the scheduler proofs) and `make mutants` (the mutant table of
 `dv/mutants`). `make coverage` is the only test run of `make ci`. It
@@ -113,8 +113,13 @@ Verilator runtime is compiled once and a mutant rebuilds only the files its faul
 
 `make synth` runs the synthesis and timing of the full-size block, `make gatesim` simulates
 its netlists in Icarus from X (`syn/README.rst`, Gate-level simulation), and
-`make pnr PNR_UNIT=<run>` lays out one unit or piece with the OpenROAD flow on ASAP7
-(`syn/README.rst` lists the runs and their parameters). None of them is part of `make ci`.
+`make pnr PNR_UNIT=<run>` lays out one unit or piece with the OpenROAD flow on ASAP7,
+and `make pnr` every run in turn. The full block maps to about 800,000 cells, so it is
+laid out unit by unit from one configuration and one constraint file: small units whole
+at full size, the others at the reduced size of 4 channels, 8,192 input words and 2
+retention buffers (the registers at 2 channels and the acquisition at 1 buffer), the
+largest children of four units as blocks of their own, and the FFT in pieces cut at its
+lane buses (`syn/README.rst` lists the runs and their parameters). None of them is part of `make ci`.
 
 ## Measured results
 
@@ -145,13 +150,10 @@ The same tests check every figure against its target on every run.
 | Line and branch coverage over every unit and top-level test, merged | at least 90 % each | 99.9 % of lines (1,492 of 1,494), 99.4 % of branches (1,270 of 1,278) | `make coverage` |
 | Cover points of the test plan in the bound checkers | every one hit | 133 of 133 | `make coverage` |
 | Scheduler proofs at 3 channels and 2 buffers | ownership, no loss or duplication, bounded wait | ownership, queue order, feed and a bounded wait of LEVELS + 8 + 2 (LEVELS + 1) = 19 cycles proved unbounded, the whole scheduler bounded to 30 cycles, and the wait of LEVELS + 8 = 11 cycles fails behind two aborted analysis passes (12 cycles, see the known issues) | `make formal` |
-| Layout of the first FFT stage with its rotator and twiddle table, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 14,488 cells, WC setup +419.3 ps and hold +20.0 ps, BC setup +1,284.8 ps and hold +16.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=first_stage` |
-| Layout of one tap combination of the window combiner (a block of the combiner and acquisition runs), ASAP7, 491.52 MHz | as above | 10,662 cells, WC setup +272.0 ps and hold +69.3 ps, BC setup +1,009.8 ps and hold +45.0 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=window_taps` |
-| Layout of the shared divider (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,630 cells, WC setup +1,091.1 ps and hold +45.2 ps, BC setup +1,449.4 ps and hold +19.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=divider` |
-| Layout of the estimator's weighted sums (a block of the fine estimator), ASAP7, 491.52 MHz | as above | 10,244 cells, WC setup +379.1 ps and hold +69.9 ps, BC setup +1,046.9 ps and hold +22.0 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=accumulate` |
-| Layout of the derotator's sample rotator (a block of the derotator run), ASAP7, 491.52 MHz | as above | 11,184 cells, WC setup +272.6 ps and hold +21.6 ps, BC setup +996.7 ps and hold +25.7 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=rotator` |
-| Layout of the tracking loop at 4 channels, ASAP7, 491.52 MHz | as above | 14,385 cells, WC setup +451.4 ps and hold +24.4 ps, BC setup +1,126.4 ps and hold +24.6 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_loop` |
-| Other layout runs of the list | as above | not finished, see `syn/README.rst` (Layout) and the known issues | `make pnr` |
+| Layout of the tracking capture at 4 channels, ASAP7, 491.52 MHz | all nets routed, no DRC violation, no negative setup or hold slack at WC and BC | 37,554 cells, WC setup +297.2 ps and hold +6.8 ps, BC setup +1,031.5 ps and hold +17.8 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_capture` |
+| Layout of the tracking stale counts, full size, ASAP7, 491.52 MHz | as above | 4,484 cells, WC setup +981.5 ps and hold +96.1 ps, BC setup +1,329.3 ps and hold +39.1 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=track_stale` |
+| Layout of the scheduler at reduced size, ASAP7, 491.52 MHz | as above | 22,713 cells, WC setup +508.2 ps and hold +44.1 ps, BC setup +1,078.8 ps and hold +26.9 ps, 0 DRC, 0 unrouted | `make pnr PNR_UNIT=scheduler` |
+| Other layout runs of the list | as above | not laid out with the present configuration, or failing (input memory), see `syn/README.rst` (Layout) and the known issues | `make pnr` |
 | Timing at 491.52 MHz, slow corner, before placement, full size | no negative slack | +270.9 ps worst (FFT twiddle multiply), and +615.2 ps on the paths from `rst_n` to its 28,311 endpoints with the reset net as an ideal wire, whose buffer tree is not timed; 832,960 cells, 111,188 um2 without the 545 RAM macros | `make synth` |
 | Gate-level run of the full-size netlist in Icarus from X | every control output known after reset, one top-level test passes | control outputs known from the end of reset, and `three_channels_against_model` passes (3 records, 86.2 dB lowest SQNR against the model), on the netlists of `make synth` of the current RTL | `make gatesim` |
 
@@ -159,7 +161,6 @@ The same tests check every figure against its target on every run.
 code in 31 minutes on two cores (`taskset -c 0,1`, the other six cores idle), with 389 test
 items, and in 22 minutes on eight cores while two layout runs held six of them. An earlier
 two-core run of older code, with the other six cores running layouts, took 77.3 minutes, so
-the time depends on the load beside it. The layout (`make pnr`) has signed off the first FFT
-stage, one tap combination of the window combiner, the divider, the estimator's weighted
-sums, the rotator and the tracking loop with the current constraint file. See
-`doc/known_issues.rst`.
+the time depends on the load beside it. The layout (`make pnr`) does not pass: with the present configuration the
+tracking capture, the stale counts and the scheduler sign off, the input memory
+fails, and the other runs have not been laid out again. See `doc/known_issues.rst`.
