@@ -44,8 +44,9 @@ Release checks not complete
    * - Reference pin of the port delays
      - ``syn/pnr/constraints.sdc`` takes the first register clock pin that
        the tool lists. If that were a macro or block clock pin, the port
-       paths would shift by that pin's clock latency. In the runs laid out
-       so far it was a flop.
+       paths would shift by that pin's clock latency. In the two runs whose
+       written constraints were read (input_memory, track_capture) it was a
+       flop.
    * - FFT runs not laid out
      - Every part of the FFT is now in a run (lane_stages_2_3, lane_stage_5,
        lane_stages_6_9, pipeline_end), checked by synthesis and floorplan
