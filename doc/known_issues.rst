@@ -48,7 +48,7 @@ Release checks not complete
        written constraints were read (input_memory, track_capture) it was a
        flop.
    * - FFT runs not laid out
-     - Every part of the FFT is now in a run (lane_stages_2_3, lane_stage_5,
+     - Every part of the FFT is in a run (lane_stages_2_3, lane_stage_5,
        lane_stages_6_9, pipeline_end), checked by synthesis and floorplan
        only. Their layouts have not been run.
    * - Layout runs below the reduced size

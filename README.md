@@ -84,8 +84,8 @@ make ci
 ```
 
 which runs five targets side by side: `make lint` (Verilator -Wall and slang on the
-full and the reduced build, and on the standalone divider, the inverse table and the layout harnesses), `make elab`
-(Yosys elaboration: no latch, loop, undriven or multiply driven net), `make coverage`,
+full and the reduced build, and on the standalone divider, the inverse table and the
+layout harnesses), `make elab` (Yosys elaboration: no latch, loop, undriven or multiply driven net), `make coverage`,
 `make formal` (the scheduler proofs) and `make mutants` (the mutant table of
 `dv/mutants`). `make coverage` is the only test run of `make ci`. It
 runs every unit and top-level testbench once, with assertions on, random initial state
